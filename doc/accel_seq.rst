@@ -1,0 +1,555 @@
+==========================================================
+ivory-accel: 3-wire SPI accelerometer sequencer
+==========================================================
+
+:Block: ``ivory_accel_seq``
+:Clock: one clock, ``clk_i``, 50 MHz (20 ns)
+:Reset: ``rst_ni``, active low, asynchronous assert, synchronous release
+:Target: IHP SG13G2
+
+.. contents::
+   :local:
+   :depth: 1
+
+1. Overview
+===========
+
+The sequencer runs up to eight ADXL345-class three-axis accelerometers on one shared
+3-wire SPI bus (SCLK and a bidirectional SDIO line, one nCS and one INT line per
+sensor). After reset it writes each sensor's init table and reads every value back,
+then reads six bytes from DATAX0 (0x32) in one auto-incrementing burst on every
+qualified data-ready, and streams one time-stamped 128-bit AXI4-Stream beat per
+sample. An AXI4-Lite slave holds shadow copies of the configuration, applied only
+between SPI transfers, and reports status, counters and an interrupt. A faulty sensor
+is handled on its own; the others keep streaming.
+
+::
+
+   int_i[s] ─► int_qualifier[s] ──qualify, level, stamp──► sensor_ctrl[s] ──req──► scheduler ──req──► spi3w_engine ─► spi_sclk_o
+                    ▲                                       ▲  │   ▲ ◄──grant, done────┘  │  ▲ ◄──rsp──────┘   spi_ncs_o[N]
+   timebase ────────┴── stamp, time ────────────────────────┘  │   │                      │  │                spi_sdio_o/_oe_o
+      │                                                        │   │          frame_req   │  └── apply_ack    ◄─ spi_sdio_i
+      └─► timebase_o                   status, events ◄────────┘   │ cfg, restart         ▼
+                                                                   │               frame_builder ─► stream_fifo ─► m_axis_*
+   s_axil_* ◄──► csr (shadow ─apply─► active) ─────────────────────┘                    │ suspect        │ drop, level
+                     ▲ ◄────────────────────────────────────────────────────────────────┴────────────────┘
+                     └─► irq_o
+
+2. Ports
+========
+
+============================  ======  ==========  ==============================================
+port                          dir     width       meaning
+============================  ======  ==========  ==============================================
+``clk_i``                     in      1           50 MHz clock
+``rst_ni``                    in      1           asynchronous reset, active low
+``test_mode_i``               in      1           bypasses the reset synchronizer (scan)
+``s_axil_awaddr``             in      12          AXI4-Lite write address (byte)
+``s_axil_awprot``             in      3           ignored
+``s_axil_awvalid``            in      1
+``s_axil_awready``            out     1
+``s_axil_wdata``              in      32
+``s_axil_wstrb``              in      4           byte enables, honoured
+``s_axil_wvalid``             in      1
+``s_axil_wready``             out     1
+``s_axil_bresp``              out     2           OKAY or SLVERR
+``s_axil_bvalid``             out     1
+``s_axil_bready``             in      1
+``s_axil_araddr``             in      12
+``s_axil_arprot``             in      3           ignored
+``s_axil_arvalid``            in      1
+``s_axil_arready``            out     1
+``s_axil_rdata``              out     32
+``s_axil_rresp``              out     2
+``s_axil_rvalid``             out     1
+``s_axil_rready``             in      1
+``m_axis_tdata``              out     128         sample beat, section 7
+``m_axis_tvalid``             out     1
+``m_axis_tready``             in      1
+``m_axis_tlast``              out     1           always 1: each beat is a one-beat packet
+``spi_sclk_o``                out     1           SCLK, idles high
+``spi_ncs_o``                 out     N           one chip select per sensor, active low
+``spi_sdio_o``                out     1           SDIO output value
+``spi_sdio_oe_o``             out     1           SDIO output enable (pad and pull-up are outside)
+``spi_sdio_i``                in      1           SDIO pin value, asynchronous
+``int_i``                     in      N           data-ready per sensor, asynchronous
+``irq_o``                     out     1           interrupt, active high, level
+``timebase_o``                out     32          free-running time base for companion blocks
+============================  ======  ==========  ==============================================
+
+N is ``CFG.num_sensors``. Every output comes straight from a flop. There is no
+combinational path from an input pin to an output pin.
+
+3. Configuration
+================
+
+One packed struct, ``ivory_accel_pkg::accel_cfg_t``, passed to every unit as parameter
+``CFG``. Out-of-range values stop elaboration.
+
+===================  ========  ======================  =====================================
+field                default   legal range             meaning
+===================  ========  ======================  =====================================
+``num_sensors``      4         1 .. 8                  sensors on the bus
+``sclk_div``         12        even, >= 6              clk_i cycles per SCLK period
+``glitch_cycles``    8         >= 1                    high samples that qualify INT (160 ns)
+``watchdog_cycles``  31,250    >= 1                    two 3200 Hz periods without data-ready
+``fifo_depth``       16        2 .. 32                 sample FIFO entries
+===================  ========  ======================  =====================================
+
+Other figures are named constants in the package: ``SyncStages`` = 2, ``InitEntries`` = 8,
+``InitRetries`` = 3, ``PollPeriodDefault`` = 15,625 cycles, ``MaxBurstBytes`` = 6.
+Non-default configurations are built through thin wrapper tops in the test tree.
+
+4. The SPI bus and the bit engine
+=================================
+
+4.1 Framing
+-----------
+
+SPI mode 3 (ADXL345 data sheet, SPI section): SCLK idles high; the master changes SDIO
+at the falling edge; both sides sample on the rising edge. The first byte is the command:
+
+====  =====================================================
+bit   meaning
+====  =====================================================
+7     R/W: 1 = read, 0 = write
+6     MB: 1 = multi-byte; set whenever more than one data byte
+5:0   register address
+====  =====================================================
+
+Data bytes follow, most significant bit first. Under MB the sensor increments the
+address after each byte until nCS rises, so six bytes from 0x32 are DATAX0, DATAX1,
+DATAY0, DATAY1, DATAZ0, DATAZ1.
+
+4.2 Timing
+----------
+
+H = ``sclk_div`` / 2 (6 cycles, 120 ns). SCLK = 50 MHz / 12 = 4.17 MHz, under the
+sensor's 5 MHz limit and above the 2 MHz it needs for 3200 Hz output.
+
+::
+
+   cycle:      |<-H->|<-H->|<-H->|<-H->|<-H->|       ...     |<-H->|<-H->|<-2H->|
+   nCS[s]  ‾‾‾‾\____________________________________ ... __________________/‾‾‾‾‾‾‾‾‾
+   SCLK    ‾‾‾‾‾‾‾‾‾‾‾‾\_____/‾‾‾‾‾\_____/‾‾‾‾‾\____ ... ___/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   SDIO(m) ----< R/W        >< MB        >< A5  ...           (write: held) >-------
+                lead  bit 0 low  high  bit 1 low  high            last high   lag   gap
+   read:   master releases SDIO 1 cycle after the 8th rising edge; the sensor
+           drives each data bit t_SDO after the falling edge; master samples at
+           each rising edge.
+
+==========  =====================  =====================================================
+phase       cycles                 what happens
+==========  =====================  =====================================================
+lead        H                      nCS[s] low, SCLK high, master drives command bit 7
+bit         2H each, 8 x (1 + n)   SCLK low H cycles (the master's next bit is set at
+                                   the falling edge), then high H cycles; the rising
+                                   edge is the sampling instant
+turnaround  inside the 8th bit     read only: SDIO enable falls one cycle after the 8th
+                                   rising edge, H-1 cycles before the 9th falling edge
+                                   at which the sensor starts to drive
+lag         H                      after the last rising edge; then nCS rises, SDIO is
+                                   released and the response is issued
+gap         2H                     every nCS high before the next transfer may start
+==========  =====================  =====================================================
+
+A six-byte read holds nCS low for H + 56 x 2H + H = 684 cycles (13.68 us); with the gap
+one sample read occupies the bus for 696 cycles. A one-byte access holds nCS low for
+H + 16 x 2H + H = 204 cycles, 216 with the gap.
+
+Sensor figures met (ADXL345 data sheet, SPI timing table), at the default configuration:
+
+=============  =================  ==================================
+figure         limit              this design
+=============  =================  ==================================
+f_SCLK         <= 5 MHz           4.17 MHz
+t_SCLK high    >= 100 ns          120 ns (H cycles)
+t_SCLK low     >= 100 ns          120 ns (H cycles)
+t_DELAY        >= 5 ns            120 ns (lead)
+t_QUIET        >= 5 ns            120 ns (lag)
+t_CS,DIS       >= 150 ns          >= 240 ns (gap)
+t_DIS          <= 10 ns           sensor side; covered by the gap
+t_SETUP        >= 5 ns            120 ns (data set at the falling edge)
+t_HOLD         >= 5 ns            120 ns (held to the next falling edge)
+t_SDO          <= 40 ns           read data sampled 120 ns after the falling edge
+=============  =================  ==================================
+
+4.3 Sampling and drivers
+------------------------
+
+``spi_sdio_i`` is asynchronous and passes through a two-stage ``ivory_sync_cell``
+(reset value 1, the pull-up level). The engine takes the synchronizer output
+``SyncStages`` cycles after the clock edge that raised SCLK; that is the pin value at
+the rising edge, because the sensor holds each bit until after the next falling edge
+and H > ``SyncStages``. SCLK, every nCS, SDIO and its enable are flop outputs. At most
+one nCS is low at a time. SCLK toggles only while an nCS is low. In a read the master's
+enable is low from one cycle after the 8th rising edge until the transfer ends, and the
+sensor does not drive before the 9th falling edge, so the line never has two drivers.
+Idle: SCLK high, all nCS high, SDIO enable low.
+
+The sensor starts in 4-wire mode and does not drive SDIO until DATA_FORMAT bit 6 (SPI)
+is set; reads before that see the pull-up, 0xFF.
+
+4.4 Request and response
+------------------------
+
+The engine accepts one request (``spi_req_t``: sensor, read, address, 1..6 bytes, write
+bytes) with a valid/ready handshake. ``req_ready_o`` is high only when the engine is idle
+and the gap is over, so an accepted request starts at once: nCS falls at the clock edge
+that accepts it. The request is held stable by the requester while valid and not ready.
+At the clock edge at which nCS rises the engine issues one response (``spi_rsp_t``:
+sensor, read, read bytes, byte 0 first received) with a one-cycle ``rsp_valid_o``.
+A transfer ends only by finishing, or by reset.
+
+4.5 Reset
+---------
+
+Reset is asynchronous on every output flop: nCS high, SCLK high and SDIO released at
+once, wherever the transfer was, far inside one SCLK period. The sensor sees an aborted
+transaction (nCS rising in the middle of a byte); init runs again after release.
+
+5. Data-ready qualification and the time base
+=============================================
+
+``ivory_timebase`` counts clock cycles from reset. ``timebase_o`` is 0 in the first cycle
+after the internal reset releases (the second rising edge of ``clk_i`` after ``rst_ni``
+rises, through the reset synchronizer) and increments by one every cycle, wrapping at
+2^32. The stamp value offered to the qualifiers is ``timebase_o - SyncStages``.
+
+``ivory_int_qualifier`` (one per sensor):
+
+- INT passes through a two-stage ``ivory_sync_cell`` (reset value 0).
+- A counter counts consecutive high synchronizer samples. When it reaches
+  ``glitch_cycles``, ``qualify_o`` pulses for one cycle (in the next cycle). One pulse per
+  high run; a low sample clears the counter.
+- A pin pulse aligned to the clock that lasts 1 .. ``glitch_cycles``-1 cycles never
+  qualifies; one of ``glitch_cycles`` or more always does. An asynchronous pulse is
+  uncertain by one cycle at each edge.
+- ``timestamp_o`` holds, from the qualify pulse on, the stamp latched with the first high
+  sample of the run that qualified: the value ``timebase_o`` had in the cycle in which the
+  pin rose. Runs that do not qualify leave it unchanged.
+- ``level_o`` is the qualified level: high from the qualify pulse until the first low
+  synchronizer sample. ADXL345 data-ready is a level that stays high until the data
+  registers are read, so a sensor whose INT is already high when it starts streaming is
+  served at once (section 6).
+- ``int_sync_o`` is the synchronized pin, used for stuck detection.
+
+From the pin rise to ``qualify_o`` is ``SyncStages`` + ``glitch_cycles`` cycles (10).
+
+6. Sensor controller
+====================
+
+One ``ivory_sensor_ctrl`` per sensor. It presents at most one transfer request at a time,
+of class DATA (sample reads) or MAINT (init writes and readbacks).
+
+::
+
+                 restart (apply, REINIT)              restart
+        ┌──────────────────────────────────┐  ┌─────────────────────┐
+        ▼                                  │  │                     │
+   DISABLED ──enable──► INIT ──table ok──► RUN ◄──INT low 8 cycles── POLL
+        ▲                │  ▲  │            │ ──INT stuck high───────►▲
+        │                │  └──┘ mismatch,  │ ──watchdog──► INIT      │ force_poll
+        │                │       attempts<4 └────────────force_poll───┘
+        └──enable off────┤ 4th mismatch
+                         ▼
+                       FAILED ──restart──► INIT
+
+=========  ================================================================================
+state      behaviour
+=========  ================================================================================
+DISABLED   no requests; entered when the active ENABLE bit is 0
+INIT       for each enabled table entry in order: MAINT write of one byte, then MAINT read
+           of one byte, compared under the entry's mask. A mismatch restarts the table at
+           entry 0 and counts an attempt; the first attempt and ``InitRetries`` (3) retries
+           failing means FAILED. When the table is done: RUN, or POLL if MODE forces it
+RUN        a DATA read of six bytes from 0x32 on each qualified data-ready
+POLL       a DATA read every POLL_PERIOD cycles, flagged POLLED
+FAILED     no requests, INT ignored; left only by a restart
+=========  ================================================================================
+
+Details:
+
+- After reset every sensor enabled in the reset ENABLE mask starts INIT at entry 0.
+- FORMAT is the data of the last entry with address DATA_FORMAT (0x31) that was written
+  and verified; it goes into every beat of that sensor.
+- The sequence number (8 bits, wrapping) increments when a DATA read is granted, so it
+  counts every sample read, also the ones later dropped at the FIFO.
+- On entering RUN, if the qualified level is already high, the sensor requests a read at
+  once with the qualifier's held timestamp (the last init write enables data-ready, and
+  INT then stays high until read).
+- RUN: a qualify pulse makes a read pending with its timestamp. A second qualify pulse
+  before the pending read is granted sets OVERRUN and takes the newer timestamp. A qualify
+  pulse after the grant makes the next read pending.
+- FIRST is set in the first frame after every entry into streaming from INIT.
+- Watchdog (RUN): a counter restarted by each qualify pulse and on entering RUN; reaching
+  ``watchdog_cycles`` raises the stale event and restarts INIT. In POLL it is restarted by
+  each completed poll read.
+- Stuck: after a completed DATA read in RUN, if the synchronized INT is high in every
+  cycle of a window of 2H (``sclk_div``) cycles after the response, the stuck event is
+  raised and the sensor enters POLL. It returns to RUN once INT is seen low for
+  ``glitch_cycles`` consecutive cycles (unless MODE forces polling).
+- POLL: the poll timer first expires POLL_PERIOD cycles after entering POLL and then every
+  POLL_PERIOD cycles. Each expiry makes a read pending with POLLED and the current
+  ``timebase_o`` value as timestamp; an expiry while a read is still pending sets OVERRUN.
+- A restart (REINIT, or an apply that changed the sensor's table or enabled it) goes to
+  INIT at entry 0 with a fresh attempt count, from any state, when the sensor is enabled.
+  A restart that arrives while a transfer of this sensor is granted waits for that
+  transfer's response, whose data the controller discards (a granted DATA read still
+  produces its frame).
+- The request's class and command are stable while ``req_valid_o`` is high and the grant
+  has not come, except that a restart may withdraw or replace an ungranted request. The
+  frame metadata of an ungranted request may change (newer timestamp, OVERRUN).
+
+7. Sample beat
+==============
+
+=============  ========  ============================================================
+tdata bits     field     meaning
+=============  ========  ============================================================
+[31:0]         TIME      timestamp of the data-ready rise (or poll instant), timebase
+[34:32]        SENSOR    sensor index
+[39:35]        --        zero
+[47:40]        FLAGS     see below
+[55:48]        SEQ       per-sensor sequence number
+[63:56]        FORMAT    sensor's verified DATA_FORMAT value
+[79:64]        X         {DATAX1, DATAX0[7:4]} as 12-bit two's complement, sign-extended
+[95:80]        Y         {DATAY1, DATAY0[7:4]}, likewise
+[111:96]       Z         {DATAZ1, DATAZ0[7:4]}, likewise
+[127:112]      --        zero
+=============  ========  ============================================================
+
+The axis assembly is the reference article's ("FPGA ile ADXL345 Entegresinin Kontrolü",
+the VHDL design) for left-justified full-resolution data at 16 g.
+
+=====  =========  ==============================================================
+bit    flag       set when
+=====  =========  ==============================================================
+0      DROP       one or more frames were dropped at the FIFO since the last
+                  frame that entered it
+1      SUSPECT    all six data bytes read 0xFF (floating SDIO)
+2      POLLED     taken by timed polling; TIME is the poll instant
+3      OVERRUN    a second data-ready qualified (or poll expired) before the read
+4      FIRST      first frame after this sensor's init
+7:5    --         zero
+=====  =========  ==============================================================
+
+8. Stream FIFO and backpressure
+===============================
+
+``ivory_stream_fifo`` holds up to ``fifo_depth`` beats, counting the one on ``tdata``.
+A frame that arrives while the FIFO holds ``fifo_depth`` beats is dropped (also if a beat
+leaves in the same cycle): older beats are never overwritten. The drop is counted
+(global and per sensor) and the next frame that enters carries DROP. ``tvalid`` does not
+wait for ``tready``; ``tdata`` holds while ``tvalid`` is high and ``tready`` low. Storage is
+an ``ivory_ram_1r1w`` (flops at the default 16 x 128 bits).
+
+9. Scheduler and apply
+======================
+
+``ivory_scheduler`` is non-preemptive. When the engine is ready, no transfer is being
+handed to it and no apply is due, it grants one request: DATA before MAINT, round-robin
+inside each class starting after the last sensor granted in that class (after reset,
+sensor 0 first). Two INTs qualifying in the same cycle are served back to back, and no
+pending DATA request waits for more than N-1 other DATA grants. Eight sensors at 3200 Hz
+use 8 x 696 / 15,625 = 36 % of the bus, so MAINT never starves in operation.
+
+At grant the scheduler captures the request and the frame metadata; the next cycle it
+hands the request to the engine, which accepts it at once. When the engine's response
+arrives the scheduler pulses ``done`` to the owning sensor with the read bytes and, for a
+DATA read, passes the frame (captured metadata and bytes) to the frame builder.
+
+Apply: the register block raises ``apply_req`` when software writes APPLY. In the first
+cycle in which the engine is ready and no request is being handed to it, the scheduler
+pulses ``apply_ack`` and grants nothing; it also grants nothing in the following cycle,
+while the sensor controllers take up the new active configuration. The register block
+copies every shadow group to the active copy at that clock edge.
+
+10. Register map
+================
+
+32-bit registers, byte addresses, ``addr[1:0]`` ignored. AW and W are accepted
+independently and in either order; B follows once both have arrived. One write and one
+read are outstanding at a time. WSTRB is honoured per byte. Unmapped addresses,
+including every per-sensor register of a sensor at or above N, answer SLVERR; reads of
+them return zero and writes change nothing. Writes to read-only registers answer OKAY and
+change nothing.
+
+Global registers:
+
+======  ==============  ======  ============  ================================================
+offset  name            access  reset         fields
+======  ==============  ======  ============  ================================================
+0x000   ID              RO      0x41435351    "ACSQ"
+0x004   VERSION         RO      0x00010000    [31:16] major, [15:0] minor
+0x008   CONFIG          RO      from CFG      [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH,
+                                              [23:16] SCLK_DIV, [31:24] GLITCH_CYCLES
+0x00C   WATCHDOG        RO      from CFG      WATCHDOG_CYCLES
+0x010   APPLY           W1S     0             [0] write 1: request apply; reads 1 while
+                                              pending
+0x014   REINIT          WO      0             [N-1:0] write 1: restart that sensor's init;
+                                              reads 0
+0x018   TIMEBASE        RO      --            current time base
+0x020   IRQ_STATUS      W1C     0             [0] FAILED [1] STALE [2] STUCK [3] DROP
+                                              [4] SUSPECT [5] APPLY_DONE
+0x024   IRQ_ENABLE      RW      0             same bits
+0x028   FIFO_STATUS     RO      0             [5:0] level, [13:8] high-water mark since reset
+0x02C   DROP_COUNT      RO      0             frames dropped at the FIFO (wraps)
+0x040   ENABLE          RW(s)   N ones        [N-1:0] sensor enabled
+0x044   MODE            RW(s)   0             [N-1:0] force timed polling
+======  ==============  ======  ============  ================================================
+
+Per-sensor registers at 0x100 + 0x40 x s, s < N:
+
+======  ===============  ======  ============  ===============================================
+offset  name             access  reset         fields
+======  ===============  ======  ============  ===============================================
+0x00    INIT_ENTRY0      RW(s)   0x80FF314F    [31] ENABLE, [21:16] ADDR, [15:8] MASK,
+                                               [7:0] DATA: DATA_FORMAT = 0x4F
+0x04    INIT_ENTRY1      RW(s)   0x80FF2D08    POWER_CTL = 0x08
+0x08    INIT_ENTRY2      RW(s)   0x80FF2CFF    BW_RATE = 0xFF
+0x0C    INIT_ENTRY3      RW(s)   0x80FF2E80    INT_ENABLE = 0x80
+0x10    INIT_ENTRY4..7   RW(s)   0             unused entries (0x10, 0x14, 0x18, 0x1C)
+0x20    POLL_PERIOD      RW(s)   15625         [23:0] cycles between polls
+0x24    STATUS           RO/W1C  0             [2:0] STATE, [4] STALE, [5] STUCK,
+                                               [6] FAILED, [7] SUSPECT (sticky, W1C),
+                                               [10:8] ATTEMPTS
+0x28    FORMAT           RO      0             [7:0] verified DATA_FORMAT
+0x2C    SAMPLES          RO      0             DATA reads granted (wraps)
+0x30    DROPS            RO      0             this sensor's frames dropped (wraps)
+0x34    WATCHDOG_EVENTS  RO      0             stale events (wraps)
+======  ===============  ======  ============  ===============================================
+
+RW(s) registers are shadows: they read back what was written, and take effect at the
+next apply. Bits above the field widths read zero. STATE encoding: 0 DISABLED, 1 INIT,
+2 RUN, 3 POLL, 4 FAILED.
+
+Apply: write 1 to APPLY. At the scheduler's ``apply_ack`` every shadow (ENABLE, MODE,
+POLL_PERIOD, INIT_ENTRY) is copied to the active copy in one cycle. Sensors whose table
+was written since the last apply, and sensors that became enabled, restart init from
+entry 0 with a fresh attempt count; sensors that became disabled get no further
+transfer. APPLY reads 0 and IRQ_STATUS.APPLY_DONE is set when it is done. A shadow write
+while a sensor retries its init changes nothing in that retry.
+
+``irq_o`` is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit.
+
+11. Faults
+==========
+
+==============================  ==============================  ===============================
+fault                           detection                       action
+==============================  ==============================  ===============================
+no data-ready for               watchdog in RUN (section 6)     STALE sticky, IRQ, WATCHDOG_
+``watchdog_cycles``                                             EVENTS + 1, init again, FIRST
+INT high after a read           2H window after the response    STUCK sticky, IRQ, POLL until
+                                                                INT low ``glitch_cycles``
+init readback mismatch          compare under mask              table again; fourth failed
+                                                                attempt: FAILED sticky, IRQ
+all six bytes 0xFF              frame builder                   SUSPECT flag and sticky, IRQ
+FIFO full                       stream FIFO                     newest frame dropped, counters,
+                                                                DROP in next beat, IRQ
+reset during a transfer         asynchronous                    nCS high, SDIO released at
+                                                                once; init re-runs
+==============================  ==============================  ===============================
+
+Every fault is handled per sensor; the other sensors' streams are unaffected, except that
+the FIFO is shared.
+
+12. Latency and bus budget
+==========================
+
+==========================================  ============  ==================================
+target (customer requirement)               limit         budget at the default config
+==========================================  ============  ==================================
+one sensor, INT pin rise to tvalid          760 cycles    10 qualify + about 3 grant + 684
+                                                          + about 4 frame and FIFO: ~701
+four sensors rising together, last tvalid   3,040 cycles  ~13 + 3 x 696 + 684 + 4: ~2,790
+eight sensors together, all served          15,625        ~13 + 7 x 696 + 688: ~5,570
+four sensors, 3200 Hz, 64 periods           no loss       bus load 4 x 696 / 15,625 = 18 %
+==========================================  ============  ==================================
+
+The single-sensor figure holds with the bus otherwise idle. A MAINT access already on the
+bus (up to 216 cycles) can delay a data read by that much.
+
+13. Unit interfaces
+===================
+
+All units take ``CFG``; struct-typed ports use the package types as type parameters.
+
+``ivory_spi3w_engine``: ``clk_i``, ``rst_ni``; ``req_valid_i``, ``req_ready_o``,
+``req_i`` (``spi_req_t``); ``rsp_valid_o``, ``rsp_o`` (``spi_rsp_t``); ``sclk_o``,
+``ncs_o[N]``, ``sdio_o``, ``sdio_oe_o``, ``sdio_i`` (raw pin).
+
+``ivory_timebase``: ``clk_i``, ``rst_ni``; ``time_o[31:0]``, ``stamp_o[31:0]``
+(``time_o - SyncStages``).
+
+``ivory_int_qualifier``: ``clk_i``, ``rst_ni``, ``int_i`` (raw pin), ``stamp_i``;
+``qualify_o``, ``level_o``, ``timestamp_o[31:0]``, ``int_sync_o``.
+
+``ivory_sensor_ctrl``: ``clk_i``, ``rst_ni``; ``cfg_i`` (``sensor_cfg_t``, active),
+``restart_i``; ``qualify_i``, ``level_i``, ``timestamp_i``, ``int_sync_i``, ``time_i``;
+``req_valid_o``, ``req_o`` (``sensor_req_t``), ``grant_i``, ``done_i``, ``rdata_i``;
+``status_o`` (``sensor_status_t``), ``event_o`` (``sensor_event_t``, one-cycle pulses).
+``grant_i`` is high only in a cycle in which ``req_valid_o`` is high; the request is taken
+at that clock edge and ``req_valid_o`` falls in the next cycle. ``done_i`` pulses once per
+grant, with ``rdata_i`` valid in that cycle.
+
+``ivory_scheduler``: ``clk_i``, ``rst_ni``; ``sensor_req_valid_i[N]``,
+``sensor_req_i[N]``, ``grant_o[N]`` (combinational from the requests and registered
+state), ``done_o[N]``, ``rdata_o``; ``spi_req_valid_o``, ``spi_req_ready_i``,
+``spi_req_o``, ``spi_rsp_valid_i``, ``spi_rsp_i``; ``frame_valid_o``, ``frame_o``
+(``frame_req_t``); ``apply_req_i``, ``apply_ack_o``.
+
+``ivory_frame_builder``: ``clk_i``, ``rst_ni``; ``frame_valid_i``, ``frame_i``;
+``beat_valid_o``, ``beat_o`` (``sample_beat_t``, registered, DROP clear);
+``suspect_o``, ``suspect_sensor_o``.
+
+``ivory_stream_fifo``: ``clk_i``, ``rst_ni``; ``push_valid_i``, ``push_beat_i``;
+``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tlast_o``;
+``drop_o``, ``drop_sensor_o``, ``level_o[5:0]``.
+
+``ivory_csr``: ``clk_i``, ``rst_ni``; ``axil_req_i`` (``axil_req_t``), ``axil_rsp_o``
+(``axil_rsp_t``); ``sensor_cfg_o[N]``, ``restart_o[N]``; ``apply_req_o``,
+``apply_ack_i``; ``sensor_status_i[N]``, ``sensor_event_i[N]``; ``suspect_i``,
+``suspect_sensor_i``, ``drop_i``, ``drop_sensor_i``, ``fifo_level_i``, ``time_i``;
+``irq_o``. ``sensor_cfg_o`` and ``restart_o`` change in the cycle after ``apply_ack_i``.
+
+Wrappers in ``rtl/common``: ``ivory_sync_cell`` (``STAGES``, ``RESET_VALUE``; ``d_i``,
+``q_o``), ``ivory_reset_sync`` (``rst_ni``, ``test_mode_i``, ``rst_no``),
+``ivory_ram_1r1w`` (``WIDTH``, ``DEPTH``; write port ``wr_en_i``, ``wr_addr_i``,
+``wr_data_i``; read port ``rd_en_i``, ``rd_addr_i``, ``rd_data_o`` one cycle later).
+
+14. Verification
+================
+
+cocotb 2.1 on Verilator with assertions on, from a random initial state, fixed seeds
+with readable names. A Python transaction model written from this specification gives
+every expected beat; a plant model per sensor holds a 64-byte register file, decodes the
+command on rising SCLK, auto-increments under MB, drives read data t_SDO after falling
+edges, stays off SDIO until DATA_FORMAT.SPI is set, raises INT at its data rate and drops
+it once the burst read finishes. A bus monitor checks the timing table of section 4.2,
+contention on SDIO and one nCS low. sigrok-cli's SPI decoder decodes a trace of the
+write transfers and the decoded bytes are compared with the model's.
+
+Test plan (cover points):
+
+===================================================  =========================================
+point                                                test
+===================================================  =========================================
+reads and writes of 1..6 bytes, every sensor index   engine unit test
+reset between command byte and turnaround            engine unit test
+init writes decoded by sigrok-cli                    engine unit test, top level
+qualify: pulses 1..7 never, 8+ always                qualifier unit test
+two INTs qualifying in the same cycle                scheduler unit test, top level
+INT already high when a sensor leaves INIT           top level
+round-robin fairness, DATA before MAINT              scheduler unit test
+FIFO overflow, drop-newest, DROP flag                FIFO unit test
+four sensors, 3200 Hz, 64 periods, no loss           top level
+latency: one sensor, four and eight together         top level
+NUM_SENSORS = 1 and 8                                top level (wrapper tops)
+===================================================  =========================================
+
+15. Known issues
+================
+
+See the known-issues list in the README; it is the one list kept for the block.
