@@ -1,0 +1,98 @@
+# ivory-accel: lint, simulation and elaboration checks, and the layout flow.
+# make all (lint test elab) is what CI runs; make pnr runs the OpenROAD flow on ihp-sg13g2.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+FILELIST := rtl/accel_seq/accel_seq.f
+TOP      := ivory_accel_seq
+# Thin tops for non-default configurations; each file holds one module named as the file.
+WRAPPERS := $(sort $(wildcard tests/accel_seq/wrappers/*.sv))
+RTL_SV   := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh' 2>/dev/null))
+ALL_SV   := $(sort $(shell find rtl tests -name '*.sv' -o -name '*.svh' 2>/dev/null))
+
+BUILD       := build
+PYTHON      ?= python3
+NPROC       := $(shell nproc)
+PNR_CONFIG  := $(abspath flow/accel_seq/config.mk)
+PNR_DIR     := $(abspath $(BUILD)/pnr)
+PNR_TARGET  ?= finish
+VERIBLE_LINT_RULES := $(wildcard .rules.verible_lint)
+
+# $(call need,TOOL): stop with a clear message when TOOL is not on PATH.
+need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
+
+.PHONY: all lint lint-verilator lint-slang lint-format lint-verible test elab pnr clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang lint-format lint-verible
+
+lint-verilator:
+	@$(call need,verilator)
+	verilator --lint-only -Wall -F $(FILELIST) --top-module $(TOP)
+	@for wrapper in $(WRAPPERS); do \
+	  top=$$(basename $$wrapper .sv); \
+	  echo "verilator --lint-only -Wall -F $(FILELIST) $$wrapper --top-module $$top"; \
+	  verilator --lint-only -Wall -F $(FILELIST) $$wrapper --top-module $$top; \
+	done
+
+lint-slang:
+	@$(call need,slang)
+	slang -Werror -F $(FILELIST) --top $(TOP)
+	@for wrapper in $(WRAPPERS); do \
+	  top=$$(basename $$wrapper .sv); \
+	  echo "slang -Werror -F $(FILELIST) $$wrapper --top $$top"; \
+	  slang -Werror -F $(FILELIST) $$wrapper --top $$top; \
+	done
+
+lint-format:
+	@$(call need,verible-verilog-format)
+	@unformatted=""; \
+	for file in $(ALL_SV); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || unformatted="$$unformatted $$file"; \
+	done; \
+	if [ -n "$$unformatted" ]; then \
+	  echo "verible-verilog-format: these files need formatting (verible-verilog-format --inplace FILE):"; \
+	  for file in $$unformatted; do echo "  $$file"; done; \
+	  exit 1; \
+	fi; \
+	echo "verible-verilog-format --verify: $(words $(ALL_SV)) files formatted"
+
+lint-verible:
+	@$(call need,verible-verilog-lint)
+	verible-verilog-lint $(if $(VERIBLE_LINT_RULES),--rules_config $(VERIBLE_LINT_RULES)) $(RTL_SV)
+
+# TEST=<expression> selects tests by name (pytest -k).
+test:
+	$(PYTHON) -m pytest $(if $(TEST),-k '$(TEST)')
+
+# Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
+# an undriven, a multiply driven or an initialised net (flow/accel_seq/elab.tcl).
+elab:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@run_elab() { \
+	  top=$$1; extra=$${2:-}; log=$(BUILD)/elab/$$top.log; \
+	  echo "elab: $$top $$extra (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	  TMPDIR=/tmp ELAB_FILELIST=$(FILELIST) ELAB_TOP=$$top ELAB_EXTRA="$$extra" \
+	    ELAB_RTLIL=$(BUILD)/elab/$$top.il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	    || { tail -n 40 $$log; return 1; }; \
+	}; \
+	run_elab $(TOP); \
+	for wrapper in $(WRAPPERS); do run_elab $$(basename $$wrapper .sv) $$wrapper; done
+
+# The stock OpenROAD flow (FLOW_HOME: OpenROAD-flow-scripts' flow folder), run in build/pnr.
+pnr:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME must name OpenROAD-flow-scripts' flow folder" >&2; exit 1; }
+	@$(call need,yosys)
+	@$(call need,openroad)
+	@mkdir -p $(PNR_DIR)
+	TMPDIR=/tmp $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(PNR_DIR) NUM_CORES=$(NPROC) $(PNR_TARGET)
+
+clean:
+	rm -rf $(BUILD) .pytest_cache results.xml
+	find tests -name __pycache__ -type d -prune -exec rm -rf {} +

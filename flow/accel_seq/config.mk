@@ -1,0 +1,29 @@
+# OpenROAD-flow-scripts settings for ivory_accel_seq on ihp-sg13g2 (make pnr).
+ACCEL_FLOW_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ACCEL_FILELIST := $(abspath $(ACCEL_FLOW_DIR)/../../rtl/accel_seq/accel_seq.f)
+
+export DESIGN_NAME = ivory_accel_seq
+export PLATFORM    = ihp-sg13g2
+
+ifeq ($(wildcard $(ACCEL_FILELIST)),)
+  $(error file list $(ACCEL_FILELIST) not found)
+endif
+# The sources are those of the file list, whose paths are relative to the list itself.
+export VERILOG_FILES := $(foreach source,$(shell sed -e 's|//.*||' $(ACCEL_FILELIST)),\
+  $(abspath $(dir $(ACCEL_FILELIST))$(source)))
+export SDC_FILE = $(ACCEL_FLOW_DIR)/constraint.sdc
+
+# slang reads SystemVerilog packages, struct and type parameters as written.
+export SYNTH_HDL_FRONTEND = slang
+# Run with ABC inside Yosys's coarse synthesis, adders come out as slow ripple chains.
+export SYNTH_ARGS = -noabc
+
+# Sign-off corners: slow (1.08 V, 125 C) and fast (1.32 V, -40 C).
+export CORNERS = slow fast
+
+# At the expected size (about 2,500 flops) 40 % leaves room for buffering and routing.
+export CORE_UTILIZATION = 40
+# Repair every failing endpoint, not only the worst ones: no negative slack may remain.
+export TNS_END_PERCENT = 100
+# Metal fill, for the kit's density rules.
+export USE_FILL = 1

@@ -1,0 +1,225 @@
+"""Build and run cocotb tests of the accel_seq block on Verilator.
+
+Every test file calls run() from its pytest function. The design comes from the file
+list rtl/accel_seq/accel_seq.f; the simulation starts from a random initial state with
+assertions on, and one readable seed name fixes both Verilator's and Python's random.
+"""
+
+from __future__ import annotations
+
+import fcntl
+import os
+import re
+import shutil
+import sys
+import zlib
+from collections.abc import Iterable, Mapping
+from pathlib import Path
+from xml.etree import ElementTree
+
+from cocotb_tools.runner import get_runner
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+FILE_LIST = REPO_ROOT / "rtl" / "accel_seq" / "accel_seq.f"
+SIM_BUILD_ROOT = REPO_ROOT / "build" / "sim"
+TESTS_DIR = Path(__file__).resolve().parent
+TIMESCALE = ("1ns", "1ps")
+
+# Assertions on, every variable and every X assignment random (the run seeds them):
+# the design must not depend on power-up values.
+BUILD_ARGS = (
+    "--assert",
+    "--x-initial",
+    "unique",
+    "--x-assign",
+    "unique",
+)
+WAVE_BUILD_ARGS = ("--trace-fst", "--trace-structs")
+TRUE_WORDS = ("1", "yes", "y", "on", "true", "enable")
+
+# Compiler settings that would reach the generated C++ through Verilator's makefile.
+COMPILER_FLAG_VARIABLES = (
+    "CFLAGS",
+    "CXXFLAGS",
+    "CPPFLAGS",
+    "OPT",
+    "OPT_FAST",
+    "OPT_SLOW",
+    "OPT_GLOBAL",
+)
+
+
+def read_file_list(file_list: Path) -> list[Path]:
+    """Return the sources named in a file list, each path relative to the list's folder.
+
+    Lines may hold `//` comments and nested `-F other.f` lists; any other option is an error.
+    """
+    file_list = Path(file_list).resolve()
+    if not file_list.is_file():
+        raise FileNotFoundError(f"file list {file_list} does not exist")
+    sources: list[Path] = []
+    tokens: list[str] = []
+    for line in file_list.read_text().splitlines():
+        tokens.extend(line.split("//", 1)[0].split())
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-F", "-f"):
+            if index + 1 >= len(tokens):
+                raise ValueError(f"{file_list}: {token} without a file name")
+            sources.extend(read_file_list(file_list.parent / tokens[index + 1]))
+            index += 2
+            continue
+        if token.startswith(("-", "+")):
+            raise ValueError(f"{file_list}: option {token!r} is not supported in a file list")
+        source = (file_list.parent / token).resolve()
+        if not source.is_file():
+            raise FileNotFoundError(f"{file_list}: source {token} ({source}) does not exist")
+        sources.append(source)
+        index += 1
+    if not sources:
+        raise ValueError(f"file list {file_list} names no source")
+    return sources
+
+
+def seed_number(seed_name: str) -> int:
+    """Turn a readable seed name into a nonzero 31-bit seed."""
+    return (zlib.crc32(seed_name.encode()) & 0x7FFFFFFF) or 1
+
+
+def _resolve(path: str | os.PathLike) -> Path:
+    candidate = Path(path)
+    if not candidate.is_absolute():
+        candidate = REPO_ROOT / candidate
+    candidate = candidate.resolve()
+    if not candidate.is_file():
+        raise FileNotFoundError(f"source {path} ({candidate}) does not exist")
+    return candidate
+
+
+def _check_compiler_flags() -> None:
+    for variable in COMPILER_FLAG_VARIABLES:
+        if "-march=native" in os.environ.get(variable, ""):
+            raise RuntimeError(
+                f"{variable} holds -march=native; gcc miscompiles the model under it on some hosts"
+            )
+
+
+def check_results(results_file: Path) -> tuple[int, list[str]]:
+    """Return the number of cocotb tests in a results file and the names of those not passed.
+
+    A skipped test counts as not passed: a check that cannot run fails.
+    """
+    if not results_file.is_file():
+        raise AssertionError(
+            f"no results file {results_file}: the simulation ended before cocotb wrote it"
+        )
+    root = ElementTree.parse(results_file).getroot()
+    total = 0
+    not_passed: list[str] = []
+    for testcase in root.iter("testcase"):
+        total += 1
+        for outcome in ("failure", "error", "skipped"):
+            if testcase.find(outcome) is not None:
+                not_passed.append(f"{testcase.get('name')} ({outcome})")
+                break
+    return total, not_passed
+
+
+def run(
+    toplevel: str,
+    test_module: str,
+    build_name: str,
+    seed_name: str,
+    extra_sources: Iterable[str | os.PathLike] = (),
+    parameters: Mapping[str, object] | None = None,
+    defines: Mapping[str, object] | None = None,
+    testcase: str | list[str] | None = None,
+    plusargs: Iterable[str] = (),
+    sources: Iterable[str | os.PathLike] | None = None,
+) -> Path:
+    """Build `toplevel` in build/sim/<build_name> and run the cocotb tests of `test_module`.
+
+    Raises AssertionError when the simulation fails, when any cocotb test fails, errors or
+    is skipped, or when no test ran. Returns the results file.
+    """
+    if not re.fullmatch(r"[A-Za-z0-9_.-]+", build_name) or build_name.startswith("."):
+        raise ValueError(f"build_name {build_name!r} must be a plain folder name")
+    if shutil.which("verilator") is None:
+        raise RuntimeError("verilator is not on PATH")
+    _check_compiler_flags()
+
+    if sources is None:
+        design = read_file_list(FILE_LIST)
+    else:
+        design = [_resolve(source) for source in sources]
+    design += [_resolve(source) for source in extra_sources]
+
+    seed = seed_number(seed_name)
+    print(f"simrun: {build_name}: seed name '{seed_name}' is seed {seed}")
+
+    # Same reading of WAVES as the cocotb runner's, which also acts on it.
+    waves = os.environ.get("WAVES", "").strip().lower() in TRUE_WORDS
+    build_dir = SIM_BUILD_ROOT / build_name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    if str(TESTS_DIR) not in sys.path:
+        sys.path.insert(0, str(TESTS_DIR))
+
+    # One build folder serves one run at a time; a second user of the same name fails
+    # instead of overwriting the model under a running simulation.
+    with open(build_dir / ".simrun.lock", "w") as lock:
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError as error:
+            raise RuntimeError(
+                f"build folder {build_dir} is in use: give each run() call its own build_name"
+            ) from error
+
+        runner = get_runner("verilator")
+        # With waves the runner adds --trace (VCD); --trace-fst next to it makes Verilator
+        # write FST, and the run's --trace switch then opens dump.fst.
+        runner.build(
+            sources=design,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            build_args=list(BUILD_ARGS) + (list(WAVE_BUILD_ARGS) if waves else []),
+            parameters=dict(parameters or {}),
+            defines=dict(defines or {}),
+            timescale=TIMESCALE,
+            waves=waves,
+        )
+
+        results_file = build_dir / f"{seed_name}.results.xml"
+        simulator_error: BaseException | None = None
+        try:
+            runner.test(
+                test_module=test_module,
+                hdl_toplevel=toplevel,
+                build_dir=build_dir,
+                testcase=testcase,
+                seed=seed,
+                plusargs=[
+                    "+verilator+rand+reset+2",
+                    f"+verilator+seed+{seed}",
+                    *plusargs,
+                ],
+                results_xml=str(results_file),
+                timescale=TIMESCALE,
+                waves=waves,
+            )
+        except (RuntimeError, SystemExit) as error:
+            # A simulator that stops (a failed assertion calls $stop) or a failed cocotb test
+            # ends the runner with an exception; read what the results file says first.
+            simulator_error = error
+
+    total, not_passed = check_results(results_file)
+    if not_passed:
+        raise AssertionError(
+            f"{len(not_passed)} of {total} cocotb tests did not pass: {', '.join(not_passed)}"
+            f" (results in {results_file})"
+        )
+    if total == 0:
+        raise AssertionError(f"no cocotb test ran (results in {results_file})")
+    if simulator_error is not None:
+        raise AssertionError(f"simulation failed: {simulator_error!r}")
+    return results_file
