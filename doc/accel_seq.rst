@@ -148,8 +148,9 @@ bit         2H each, 8 x (1 + n)   SCLK low H cycles (the master's next bit is s
 turnaround  inside the 8th bit     read only: SDIO enable falls one cycle after the 8th
                                    rising edge, H-1 cycles before the 9th falling edge
                                    at which the sensor starts to drive
-lag         H                      after the last rising edge; then nCS rises, SDIO is
-                                   released and the response is issued
+lag         H                      after the last bit's high phase (2H after the last
+                                   rising edge); then nCS rises, SDIO is released and
+                                   the response is issued
 gap         2H                     every nCS high before the next transfer may start
 ==========  =====================  =====================================================
 
@@ -166,7 +167,7 @@ f_SCLK         <= 5 MHz           4.17 MHz
 t_SCLK high    >= 100 ns          120 ns (H cycles)
 t_SCLK low     >= 100 ns          120 ns (H cycles)
 t_DELAY        >= 5 ns            120 ns (lead)
-t_QUIET        >= 5 ns            120 ns (lag)
+t_QUIET        >= 5 ns            240 ns (last high phase and lag)
 t_CS,DIS       >= 150 ns          >= 240 ns (gap)
 t_DIS          <= 10 ns           sensor side; covered by the gap
 t_SETUP        >= 5 ns            120 ns (data set at the falling edge)
@@ -196,7 +197,9 @@ is set; reads before that see the pull-up, 0xFF.
 The engine accepts one request (``spi_req_t``: sensor, read, address, 1..6 bytes, write
 bytes) with a valid/ready handshake. ``req_ready_o`` is high only when the engine is idle
 and the gap is over, so an accepted request starts at once: nCS falls at the clock edge
-that accepts it. The request is held stable by the requester while valid and not ready.
+that accepts it. After reset the engine starts in the gap, so the first request is taken
+2H cycles after the internal reset releases; t_CS,DIS then holds even when the reset cut a
+transfer short. The request is held stable by the requester while valid and not ready.
 At the clock edge at which nCS rises the engine issues one response (``spi_rsp_t``:
 sensor, read, read bytes, byte 0 first received) with a one-cycle ``rsp_valid_o``.
 A transfer ends only by finishing, or by reset.
@@ -439,8 +442,8 @@ while a sensor retries its init changes nothing in that retry.
 ==============================  ==============================  ===============================
 fault                           detection                       action
 ==============================  ==============================  ===============================
-no data-ready for               watchdog in RUN (section 6)     STALE sticky, IRQ, WATCHDOG_
-``watchdog_cycles``                                             EVENTS + 1, init again, FIRST
+no data-ready for               watchdog in RUN (section 6)     STALE sticky, IRQ, counted,
+``watchdog_cycles``                                             init again, FIRST
 INT high after a read           2H window after the response    STUCK sticky, IRQ, POLL until
                                                                 INT low ``glitch_cycles``
 init readback mismatch          compare under mask              table again; fourth failed
