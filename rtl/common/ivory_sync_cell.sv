@@ -32,28 +32,18 @@ module ivory_sync_cell #(
   assign q_o = stage_q[STAGES-1];
 
 `ifndef SYNTHESIS
-  // Simulation-only record of how many edges have passed since reset, so the latency check
-  // starts only once the whole chain holds sampled input values.
-  logic [STAGES-1:0] filled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      filled_q <= '0;
-    end else begin
-      filled_q[0] <= 1'b1;
-      for (int unsigned i = 1; i < STAGES; i++) begin
-        filled_q[i] <= filled_q[i-1];
-      end
-    end
-  end
-
-  // The output is the input as sampled STAGES clock edges earlier.
+  // The first stage samples an asynchronous pin, so its value at an edge that races the pin
+  // is either one; the stages after it must pass the sampled value on unchanged.
   // Reset read by the assertion's disable iff only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
-  assert property (@(posedge clk_i) disable iff (!rst_ni) filled_q[STAGES-1] |-> q_o == $past(
-      d_i, STAGES
-  ))
-  else $error("ivory_sync_cell: output is not the input delayed by STAGES cycles");
+  for (genvar stage = 1; stage < STAGES; stage++) begin : g_chain_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        rst_ni
+    ) |-> stage_q[stage] == $past(
+        stage_q[stage-1]
+    ))
+    else $error("ivory_sync_cell: stage %0d did not take the previous stage's value", stage);
+  end
   // verilator lint_on SYNCASYNCNET
 `endif
 
