@@ -1,0 +1,291 @@
+// Sample FIFO and AXI4-Stream master: holds up to fifo_depth beats, counting the one on
+// tdata, drops the newest beat when full and marks the next beat that enters with DROP.
+// The two oldest beats sit in an output register pair, the rest in an ivory_ram_1r1w, so
+// the RAM's one-cycle read latency never shows on the stream.
+module ivory_stream_fifo
+  import ivory_accel_pkg::*;
+#(
+    parameter accel_cfg_t CFG = AccelCfgDefault,
+    parameter type beat_t = sample_beat_t
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   push_valid_i,
+    input  beat_t                  push_beat_i,
+    output logic  [     BeatW-1:0] m_axis_tdata_o,
+    output logic                   m_axis_tvalid_o,
+    input  logic                   m_axis_tready_i,
+    output logic                   m_axis_tlast_o,
+    output logic                   drop_o,
+    output logic  [SensorIdxW-1:0] drop_sensor_o,
+    output logic  [           5:0] level_o
+);
+
+  localparam int unsigned Depth = CFG.fifo_depth;
+  localparam int unsigned LevelW = 6;
+  // Beats held in the output register pair; the RAM holds only what is behind them.
+  localparam int unsigned RegBeats = 2;
+  // Entries the RAM can ever hold. The smallest FIFO keeps everything in the register pair
+  // and still instantiates a one-entry RAM, which then is never written.
+  localparam int unsigned RamBeats = (Depth > RegBeats) ? Depth - RegBeats : 0;
+  localparam int unsigned RamDepth = (RamBeats > 0) ? RamBeats : 1;
+  localparam int unsigned RamAddrW = (RamDepth > 1) ? $clog2(RamDepth) : 1;
+  localparam int unsigned RamCountW = $clog2(RamDepth + 1);
+  localparam int unsigned HeldW = 2;
+  localparam logic [LevelW-1:0] LevelFull = LevelW'(Depth);
+  localparam logic [LevelW-1:0] LevelStep = LevelW'(1);
+  localparam logic [RamAddrW-1:0] RamAddrLast = RamAddrW'(RamDepth - 1);
+  localparam logic [RamAddrW-1:0] RamAddrStep = RamAddrW'(1);
+  localparam logic [RamCountW-1:0] RamCountStep = RamCountW'(1);
+  localparam logic [HeldW-1:0] HeldFull = HeldW'(RegBeats);
+  localparam logic [HeldW-1:0] HeldOne = HeldW'(1);
+
+  if (Depth < MinFifoDepth || Depth > MaxFifoDepth) begin : g_bad_depth
+    $error("ivory_stream_fifo: CFG.fifo_depth must be 2..32");
+  end
+
+  if ($bits(beat_t) != BeatW) begin : g_bad_beat
+    $error("ivory_stream_fifo: beat_t must be BeatW bits wide");
+  end
+
+  logic                   pop;
+  logic                   full;
+  logic                   push_accept;
+  logic                   push_drop;
+  logic                   keep_out;
+  logic  [     HeldW-1:0] held_count;
+  logic                   push_to_regs;
+  logic                   push_to_ram;
+  logic                   ram_empty;
+  logic                   rd_issue;
+  beat_t                  beat_in;
+  logic  [     BeatW-1:0] ram_rd_data;
+
+  logic                   out_valid_q;
+  logic                   out_valid_d;
+  logic                   out_load;
+  logic  [     BeatW-1:0] out_data_d;
+  logic  [     BeatW-1:0] out_q;
+  logic                   next_valid_q;
+  logic                   next_valid_d;
+  logic                   next_load;
+  logic  [     BeatW-1:0] next_data_d;
+  logic  [     BeatW-1:0] next_q;
+  logic                   rd_pending_q;
+  logic  [  RamAddrW-1:0] wr_addr_q;
+  logic  [  RamAddrW-1:0] rd_addr_q;
+  logic  [ RamCountW-1:0] ram_count_q;
+  logic  [ RamCountW-1:0] ram_count_d;
+  logic  [    LevelW-1:0] level_q;
+  logic  [    LevelW-1:0] level_d;
+  logic                   drop_pending_q;
+  logic                   drop_q;
+  logic  [SensorIdxW-1:0] drop_sensor_q;
+
+  function automatic logic [RamAddrW-1:0] ram_addr_next(input logic [RamAddrW-1:0] addr);
+    return (addr == RamAddrLast) ? '0 : addr + RamAddrStep;
+  endfunction
+
+  // Drop-newest: a full FIFO refuses the push even if a beat leaves in the same cycle, so
+  // the beat on tdata and every older one stay as they are.
+  assign pop         = out_valid_q && m_axis_tready_i;
+  assign full        = (level_q == LevelFull);
+  assign push_accept = push_valid_i && !full;
+  assign push_drop   = push_valid_i && full;
+
+  always_comb begin
+    beat_in                 = push_beat_i;
+    beat_in.flags[FlagDrop] = drop_pending_q;
+  end
+
+  // Order of the beats: out_q (on tdata), next_q, the RAM read data of last cycle's read,
+  // then the RAM. Each cycle the register pair refills from that order after the pop; a
+  // push joins it only when nothing older waits in the RAM and a register is free.
+  assign keep_out     = out_valid_q && !pop;
+  assign held_count   = HeldW'(keep_out) + HeldW'(next_valid_q) + HeldW'(rd_pending_q);
+  assign ram_empty    = (ram_count_q == '0);
+  assign push_to_regs = push_accept && ram_empty && (held_count != HeldFull);
+  assign push_to_ram  = push_accept && !push_to_regs;
+  // A read is issued only when its data is sure of a register in the next cycle, whatever
+  // the consumer does then; the read register of the RAM therefore never holds a beat that
+  // is not also counted in ram_count_q or rd_pending_q.
+  assign rd_issue     = !ram_empty && (held_count != HeldFull);
+
+  always_comb begin
+    out_load    = 1'b0;
+    out_data_d  = next_q;
+    out_valid_d = out_valid_q;
+    if (!keep_out) begin
+      out_valid_d = next_valid_q || rd_pending_q || push_to_regs;
+      // An emptied register keeps its old data: tdata is don't-care while tvalid is low.
+      out_load    = out_valid_d;
+      if (next_valid_q) begin
+        out_data_d = next_q;
+      end else if (rd_pending_q) begin
+        out_data_d = ram_rd_data;
+      end else begin
+        out_data_d = beat_in;
+      end
+    end
+  end
+
+  always_comb begin
+    next_load    = 1'b0;
+    next_data_d  = ram_rd_data;
+    next_valid_d = (held_count + HeldW'(push_to_regs)) == HeldFull;
+    if (!(keep_out && next_valid_q)) begin
+      // The second place goes to the RAM read data when one beat is ahead of it, else to
+      // the push when exactly one beat is held.
+      if (rd_pending_q && (keep_out || next_valid_q)) begin
+        next_load   = 1'b1;
+        next_data_d = ram_rd_data;
+      end else if (push_to_regs && (held_count == HeldOne)) begin
+        next_load   = 1'b1;
+        next_data_d = beat_in;
+      end
+    end
+  end
+
+  // A beat enters the RAM by a write and leaves it by a read; it enters the FIFO by an
+  // accepted push and leaves it by a pop.
+  assign ram_count_d = ram_count_q + (push_to_ram ? RamCountStep : '0)
+                                   - (rd_issue ? RamCountStep : '0);
+  assign level_d = level_q + (push_accept ? LevelStep : '0) - (pop ? LevelStep : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q    <= 1'b0;
+      next_valid_q   <= 1'b0;
+      rd_pending_q   <= 1'b0;
+      wr_addr_q      <= '0;
+      rd_addr_q      <= '0;
+      ram_count_q    <= '0;
+      level_q        <= '0;
+      drop_pending_q <= 1'b0;
+      drop_q         <= 1'b0;
+    end else begin
+      out_valid_q  <= out_valid_d;
+      next_valid_q <= next_valid_d;
+      rd_pending_q <= rd_issue;
+      ram_count_q  <= ram_count_d;
+      level_q      <= level_d;
+      drop_q       <= push_drop;
+      if (push_to_ram) begin
+        wr_addr_q <= ram_addr_next(wr_addr_q);
+      end
+      if (rd_issue) begin
+        rd_addr_q <= ram_addr_next(rd_addr_q);
+      end
+      // The flag covers every drop since the last beat that entered.
+      if (push_drop) begin
+        drop_pending_q <= 1'b1;
+      end else if (push_accept) begin
+        drop_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // No reset on the beat registers and the dropped sensor index: each is read only while
+  // its valid bit (out_valid_q, next_valid_q, drop_q) is set, which is reset, and is written
+  // in the cycle that sets it. tdata is don't-care while tvalid is low.
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_q <= out_data_d;
+    end
+    if (next_load) begin
+      next_q <= next_data_d;
+    end
+    if (push_drop) begin
+      drop_sensor_q <= push_beat_i.sensor;
+    end
+  end
+
+  ivory_ram_1r1w #(
+      .WIDTH(BeatW),
+      .DEPTH(RamDepth)
+  ) u_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (push_to_ram),
+      .wr_addr_i(wr_addr_q),
+      .wr_data_i(beat_in),
+      .rd_en_i  (rd_issue),
+      .rd_addr_i(rd_addr_q),
+      .rd_data_o(ram_rd_data)
+  );
+
+  assign m_axis_tdata_o  = out_q;
+  assign m_axis_tvalid_o = out_valid_q;
+  // Every beat is a one-beat packet.
+  assign m_axis_tlast_o  = 1'b1;
+  // The drop event is registered: it pulses in the cycle after the refused push.
+  assign drop_o          = drop_q;
+  assign drop_sensor_o   = drop_sensor_q;
+  assign level_o         = level_q;
+
+`ifndef SYNTHESIS
+  // Every check below is sampled at the rising clock edge and off while reset is asserted;
+  // the reset is read there as a condition only, not by any synchronous logic.
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+  // verilator lint_on SYNCASYNCNET
+
+  // Beats in each place they can be, and the level due after this cycle, from the ports:
+  // a push is stored unless the FIFO is full, a beat leaves on a handshake.
+  int unsigned beats_held;
+  int unsigned push_stored;
+  int unsigned beat_taken;
+  int unsigned level_due;
+  logic        beat_waiting;
+  assign beats_held = 32'(out_valid_q) + 32'(next_valid_q) + 32'(rd_pending_q) + 32'(ram_count_q);
+  assign push_stored = 32'(push_valid_i && 32'(level_o) < Depth);
+  assign beat_taken = 32'(m_axis_tvalid_o && m_axis_tready_i);
+  assign level_due = 32'(level_o) + push_stored - beat_taken;
+  assign beat_waiting = m_axis_tvalid_o && !m_axis_tready_i;
+
+  // AXI4-Stream: once valid, a beat stays, unchanged, until it is taken.
+  assert property (beat_waiting |=> m_axis_tvalid_o && $stable(m_axis_tdata_o))
+  else $error("ivory_stream_fifo: tvalid fell or tdata changed before tready");
+
+  assert property (m_axis_tlast_o)
+  else $error("ivory_stream_fifo: tlast low");
+
+  // The level never exceeds the capacity and counts every beat held, the one on tdata
+  // included; a beat is on tdata whenever the FIFO is not empty.
+  assert property (32'(level_o) <= Depth)
+  else $error("ivory_stream_fifo: level above fifo_depth");
+
+  assert property (32'(level_q) == beats_held)
+  else $error("ivory_stream_fifo: level does not match the beats held");
+
+  assert property (m_axis_tvalid_o == (level_o != '0))
+  else $error("ivory_stream_fifo: tvalid does not match a non-empty FIFO");
+
+  // The register pair fills in order, and the RAM holds beats only behind a full pair, so
+  // it never needs more than fifo_depth - 2 entries.
+  assert property (next_valid_q || rd_pending_q |-> out_valid_q)
+  else $error("ivory_stream_fifo: beat behind an empty output register");
+
+  assert property (!ram_empty |-> out_valid_q && (next_valid_q || rd_pending_q))
+  else $error("ivory_stream_fifo: RAM holds beats while the register pair is not full");
+
+  assert property (32'(ram_count_q) <= RamBeats)
+  else $error("ivory_stream_fifo: RAM holds more than fifo_depth - 2 beats");
+
+  // Drops happen only when full, and every push is either stored or dropped.
+  assert property (drop_o |-> $past(push_valid_i) && 32'($past(level_o)) == Depth)
+  else $error("ivory_stream_fifo: drop while not full");
+
+  assert property (push_valid_i && 32'(level_o) == Depth |=> drop_o && drop_pending_q)
+  else $error("ivory_stream_fifo: push into a full FIFO not reported as a drop");
+
+  assert property (1'b1 |=> 32'(level_o) == $past(level_due))
+  else $error("ivory_stream_fifo: level is not the last level plus stored pushes less pops");
+
+  // The drop sensor index names the refused push.
+  assert property (drop_o |-> drop_sensor_o == $past(push_beat_i.sensor))
+  else $error("ivory_stream_fifo: drop_sensor_o is not the dropped beat's sensor");
+`endif
+
+endmodule
