@@ -407,11 +407,11 @@ Per-sensor registers at 0x100 + 0x40 x s, s < N:
 ======  ===============  ======  ============  ===============================================
 offset  name             access  reset         fields
 ======  ===============  ======  ============  ===============================================
-0x00    INIT_ENTRY0      RW(s)   0x80FF314F    [31] ENABLE, [21:16] ADDR, [15:8] MASK,
+0x00    INIT_ENTRY0      RW(s)   0x8031FF4F    [31] ENABLE, [21:16] ADDR, [15:8] MASK,
                                                [7:0] DATA: DATA_FORMAT = 0x4F
-0x04    INIT_ENTRY1      RW(s)   0x80FF2D08    POWER_CTL = 0x08
-0x08    INIT_ENTRY2      RW(s)   0x80FF2CFF    BW_RATE = 0xFF
-0x0C    INIT_ENTRY3      RW(s)   0x80FF2E80    INT_ENABLE = 0x80
+0x04    INIT_ENTRY1      RW(s)   0x802DFF08    POWER_CTL = 0x08
+0x08    INIT_ENTRY2      RW(s)   0x802CFFFF    BW_RATE = 0xFF
+0x0C    INIT_ENTRY3      RW(s)   0x802EFF80    INT_ENABLE = 0x80
 0x10    INIT_ENTRY4..7   RW(s)   0             unused entries (0x10, 0x14, 0x18, 0x1C)
 0x20    POLL_PERIOD      RW(s)   15625         [23:0] cycles between polls
 0x24    STATUS           RO/W1C  0             [2:0] STATE, [4] STALE, [5] STUCK,
@@ -424,7 +424,7 @@ offset  name             access  reset         fields
 ======  ===============  ======  ============  ===============================================
 
 RW(s) registers are shadows: they read back what was written, and take effect at the
-next apply. Bits above the field widths read zero. STATE encoding: 0 DISABLED, 1 INIT,
+next apply. Counters are 32 bits wide and wrap. Bits above the field widths read zero. STATE encoding: 0 DISABLED, 1 INIT,
 2 RUN, 3 POLL, 4 FAILED.
 
 Apply: write 1 to APPLY. At the scheduler's ``apply_ack`` every shadow (ENABLE, MODE,

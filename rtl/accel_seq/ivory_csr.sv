@@ -1,0 +1,767 @@
+// AXI4-Lite register block of the accelerometer sequencer: shadow and active configuration
+// with apply and restart control, per-sensor status and counters, FIFO status and the
+// interrupt. Every output comes from a flop; a read answers one cycle after its address.
+module ivory_csr
+  import ivory_accel_pkg::*;
+#(
+    parameter ivory_accel_pkg::accel_cfg_t CFG = ivory_accel_pkg::AccelCfgDefault,
+    parameter type req_t = ivory_accel_pkg::axil_req_t,
+    parameter type rsp_t = ivory_accel_pkg::axil_rsp_t,
+    parameter type cfg_t = ivory_accel_pkg::sensor_cfg_t,
+    parameter type status_t = ivory_accel_pkg::sensor_status_t,
+    parameter type event_t = ivory_accel_pkg::sensor_event_t
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  req_t                          axil_req_i,
+    output rsp_t                          axil_rsp_o,
+    output cfg_t    [CFG.num_sensors-1:0] sensor_cfg_o,
+    output logic    [CFG.num_sensors-1:0] restart_o,
+    output logic                          apply_req_o,
+    input  logic                          apply_ack_i,
+    input  status_t [CFG.num_sensors-1:0] sensor_status_i,
+    input  event_t  [CFG.num_sensors-1:0] sensor_event_i,
+    input  logic                          suspect_i,
+    input  logic    [     SensorIdxW-1:0] suspect_sensor_i,
+    input  logic                          drop_i,
+    input  logic    [     SensorIdxW-1:0] drop_sensor_i,
+    input  logic    [                5:0] fifo_level_i,
+    input  logic    [          TimeW-1:0] time_i,
+    output logic                          irq_o
+);
+
+  // -----------------------------------------------------------------------------------------
+  // Constants
+  // -----------------------------------------------------------------------------------------
+
+  localparam int unsigned NumSensors = CFG.num_sensors;
+  localparam int unsigned StrbW = AxilDataW / 8;
+  localparam int unsigned CounterW = 32;
+  localparam int unsigned FifoLevelW = 6;
+  localparam int unsigned StrideShift = $clog2(SensorStride);
+  localparam int unsigned EntryShift = $clog2(StrbW);
+  localparam logic [AxilAddrW-1:0] SensorLimit = AxilAddrW'(SensorBase + NumSensors * SensorStride);
+  localparam logic [AxilAddrW-1:0] BlockOffsetMask = SensorStride - 1'b1;
+  localparam logic [AxilAddrW-1:0] InitTableSpan = AxilAddrW'(InitEntries * StrbW);
+
+  // CONFIG register field widths and positions.
+  localparam int unsigned ConfigNumSensorsLsb = 0;
+  localparam int unsigned ConfigNumSensorsW = 4;
+  localparam int unsigned ConfigFifoDepthLsb = 8;
+  localparam int unsigned ConfigSclkDivLsb = 16;
+  localparam int unsigned ConfigGlitchLsb = 24;
+  localparam int unsigned ConfigFieldW = 8;
+
+  // FIFO_STATUS field positions.
+  localparam int unsigned FifoLevelLsb = 0;
+  localparam int unsigned FifoHighWaterLsb = 8;
+
+  // Reset value of one sensor's configuration, shadow and active alike.
+  function automatic cfg_t reset_sensor_cfg();
+    cfg_t value;
+    value = '0;
+    value.enable = 1'b1;
+    value.force_poll = 1'b0;
+    value.poll_period = PollPeriodW'(PollPeriodDefault);
+    value.init_table = default_init_table();
+    return value;
+  endfunction
+
+  localparam cfg_t ResetSensorCfg = reset_sensor_cfg();
+
+  localparam logic [AxilDataW-1:0] ConfigWord = (AxilDataW'(CFG.num_sensors[ConfigNumSensorsW-1:0])
+      << ConfigNumSensorsLsb) | (AxilDataW'(CFG.fifo_depth[ConfigFieldW-1:0]) << ConfigFifoDepthLsb)
+      | (AxilDataW'(CFG.sclk_div[ConfigFieldW-1:0]) << ConfigSclkDivLsb)
+      | (AxilDataW'(CFG.glitch_cycles[ConfigFieldW-1:0]) << ConfigGlitchLsb);
+  localparam logic [AxilDataW-1:0] WatchdogWord = AxilDataW'(CFG.watchdog_cycles);
+
+  // The decoder relies on the sensor index fitting its field and REINIT in one byte lane.
+  if (NumSensors < 1 || NumSensors > MaxSensors) begin : gen_num_sensors_check
+    $error("ivory_csr: CFG.num_sensors must be 1 to %0d", MaxSensors);
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Address decode
+  // -----------------------------------------------------------------------------------------
+
+  typedef enum logic [4:0] {
+    RegSelNone,
+    RegSelId,
+    RegSelVersion,
+    RegSelConfig,
+    RegSelWatchdog,
+    RegSelApply,
+    RegSelReinit,
+    RegSelTimebase,
+    RegSelIrqStatus,
+    RegSelIrqEnable,
+    RegSelFifoStatus,
+    RegSelDropCount,
+    RegSelEnable,
+    RegSelMode,
+    RegSelInitEntry,
+    RegSelPollPeriod,
+    RegSelStatus,
+    RegSelFormat,
+    RegSelSamples,
+    RegSelDrops,
+    RegSelWatchdogEvents
+  } reg_sel_e;
+
+  typedef struct packed {
+    reg_sel_e              kind;
+    logic [SensorIdxW-1:0] sensor;  // per-sensor registers only
+    logic [InitIdxW-1:0]   entry;   // INIT_ENTRY registers only
+  } reg_decode_t;
+
+  // Maps a word address (byte address without addr[1:0]) to a register. Sensors at or
+  // above NumSensors and the holes inside a sensor block decode as RegSelNone (SLVERR).
+  function automatic reg_decode_t decode_address(logic [AxilAddrW-1:EntryShift] word_index);
+    reg_decode_t result;
+    logic [AxilAddrW-1:0] word_addr;
+    logic [AxilAddrW-1:0] sensor_offset;
+    logic [AxilAddrW-1:0] block_offset;
+    logic [AxilAddrW-1:0] entry_offset;
+    result = '{kind: RegSelNone, sensor: '0, entry: '0};
+    word_addr = {word_index, EntryShift'(0)};
+    sensor_offset = word_addr - SensorBase;
+    block_offset = sensor_offset & BlockOffsetMask;
+    entry_offset = block_offset - SensInitTable;
+    case (word_addr)
+      RegId: result.kind = RegSelId;
+      RegVersion: result.kind = RegSelVersion;
+      RegConfig: result.kind = RegSelConfig;
+      RegWatchdogCfg: result.kind = RegSelWatchdog;
+      RegApply: result.kind = RegSelApply;
+      RegReinit: result.kind = RegSelReinit;
+      RegTimebase: result.kind = RegSelTimebase;
+      RegIrqStatus: result.kind = RegSelIrqStatus;
+      RegIrqEnable: result.kind = RegSelIrqEnable;
+      RegFifoStatus: result.kind = RegSelFifoStatus;
+      RegDropCount: result.kind = RegSelDropCount;
+      RegEnable: result.kind = RegSelEnable;
+      RegMode: result.kind = RegSelMode;
+      default: begin
+        if (word_addr >= SensorBase && word_addr < SensorLimit) begin
+          result.sensor = SensorIdxW'(sensor_offset >> StrideShift);
+          if (entry_offset < InitTableSpan) begin
+            result.kind  = RegSelInitEntry;
+            result.entry = InitIdxW'(entry_offset >> EntryShift);
+          end else begin
+            case (block_offset)
+              SensPollPeriod: result.kind = RegSelPollPeriod;
+              SensStatus: result.kind = RegSelStatus;
+              SensFormat: result.kind = RegSelFormat;
+              SensSamples: result.kind = RegSelSamples;
+              SensDrops: result.kind = RegSelDrops;
+              SensWatchdogEvents: result.kind = RegSelWatchdogEvents;
+              default: result.kind = RegSelNone;
+            endcase
+          end
+        end
+      end
+    endcase
+    return result;
+  endfunction
+
+  // One-hot sensor select of a decoded per-sensor register.
+  function automatic logic [NumSensors-1:0] sensor_onehot(logic [SensorIdxW-1:0] sensor);
+    logic [NumSensors-1:0] hit;
+    for (int s = 0; s < NumSensors; s++) begin
+      hit[s] = (sensor == SensorIdxW'(s));
+    end
+    return hit;
+  endfunction
+
+  // One-hot entry select of a decoded INIT_ENTRY register.
+  function automatic logic [InitEntries-1:0] entry_onehot(logic [InitIdxW-1:0] entry);
+    logic [InitEntries-1:0] hit;
+    for (int e = 0; e < InitEntries; e++) begin
+      hit[e] = (entry == InitIdxW'(e));
+    end
+    return hit;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Register word layouts
+  // -----------------------------------------------------------------------------------------
+
+  function automatic logic [AxilDataW-1:0] entry_to_word(init_entry_t entry);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    word[EntryEnable] = entry.enable;
+    word[EntryAddrLsb+:SpiAddrW] = entry.addr;
+    word[EntryMaskLsb+:8] = entry.mask;
+    word[EntryDataLsb+:8] = entry.data;
+    return word;
+  endfunction
+
+  function automatic init_entry_t word_to_entry(logic [AxilDataW-1:0] word);
+    init_entry_t entry;
+    entry.enable = word[EntryEnable];
+    entry.addr   = word[EntryAddrLsb+:SpiAddrW];
+    entry.mask   = word[EntryMaskLsb+:8];
+    entry.data   = word[EntryDataLsb+:8];
+    return entry;
+  endfunction
+
+  // Read-modify-write under the byte strobes: unstrobed lanes keep their old value.
+  function automatic logic [AxilDataW-1:0] merge_lanes(logic [AxilDataW-1:0] old_word,
+                                                       logic [AxilDataW-1:0] new_word,
+                                                       logic [AxilDataW-1:0] lane_mask);
+    return (old_word & ~lane_mask) | (new_word & lane_mask);
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // AXI4-Lite write channels: one holding slot each for AW and W, then one B response
+  // -----------------------------------------------------------------------------------------
+
+  logic                                 aw_full_q;
+  logic                                 aw_full_d;
+  logic        [AxilAddrW-1:EntryShift] aw_word_q;
+  logic                                 w_full_q;
+  logic                                 w_full_d;
+  logic        [         AxilDataW-1:0] w_data_q;
+  logic        [             StrbW-1:0] w_strb_q;
+  logic                                 awready_q;
+  logic                                 awready_d;
+  logic                                 wready_q;
+  logic                                 wready_d;
+  logic                                 bvalid_q;
+  logic                                 bvalid_d;
+  logic        [                   1:0] bresp_q;
+  logic                                 aw_take;
+  logic                                 w_take;
+  logic                                 write_commit;
+  logic        [AxilAddrW-1:EntryShift] write_word_addr;
+  logic        [         AxilDataW-1:0] write_data;
+  logic        [             StrbW-1:0] write_strb;
+  logic        [         AxilDataW-1:0] write_lane_mask;
+  reg_decode_t                          write_sel;
+  logic        [        NumSensors-1:0] write_sensor_hit;
+  logic        [       InitEntries-1:0] write_entry_hit;
+  logic        [         AxilDataW-1:0] write_set_bits;
+
+  // A channel is taken only into an empty slot while no B is pending, so the slots are
+  // both empty whenever a response waits, and the bypass below commits at the handshake.
+  assign aw_take = axil_req_i.awvalid && awready_q;
+  assign w_take = axil_req_i.wvalid && wready_q;
+  assign write_commit = (aw_full_q || aw_take) && (w_full_q || w_take) && !bvalid_q;
+  assign write_word_addr = aw_full_q ? aw_word_q : axil_req_i.awaddr[AxilAddrW-1:EntryShift];
+  assign write_data = w_full_q ? w_data_q : axil_req_i.wdata;
+  assign write_strb = w_full_q ? w_strb_q : axil_req_i.wstrb;
+  assign write_sel = decode_address(write_word_addr);
+  assign write_sensor_hit = sensor_onehot(write_sel.sensor);
+  assign write_entry_hit = entry_onehot(write_sel.entry);
+
+  always_comb begin
+    for (int lane = 0; lane < StrbW; lane++) begin
+      write_lane_mask[lane*8+:8] = {8{write_strb[lane]}};
+    end
+  end
+
+  // Bits a W1C or W1S write acts on: written as one and strobed.
+  assign write_set_bits = write_data & write_lane_mask;
+
+  assign aw_full_d = (aw_full_q || aw_take) && !write_commit;
+  assign w_full_d = (w_full_q || w_take) && !write_commit;
+  assign bvalid_d = write_commit || (bvalid_q && !axil_req_i.bready);
+  // Ready flops carry the same value the slot and response flops imply, so the ready
+  // outputs come straight from flops.
+  assign awready_d = !aw_full_d && !bvalid_d;
+  assign wready_d = !w_full_d && !bvalid_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_full_q <= 1'b0;
+      aw_word_q <= '0;
+      w_full_q  <= 1'b0;
+      w_data_q  <= '0;
+      w_strb_q  <= '0;
+      awready_q <= 1'b0;
+      wready_q  <= 1'b0;
+      bvalid_q  <= 1'b0;
+      bresp_q   <= AxiRespOkay;
+    end else begin
+      aw_full_q <= aw_full_d;
+      w_full_q  <= w_full_d;
+      awready_q <= awready_d;
+      wready_q  <= wready_d;
+      bvalid_q  <= bvalid_d;
+      if (aw_take) begin
+        aw_word_q <= axil_req_i.awaddr[AxilAddrW-1:EntryShift];
+      end
+      if (w_take) begin
+        w_data_q <= axil_req_i.wdata;
+        w_strb_q <= axil_req_i.wstrb;
+      end
+      if (write_commit) begin
+        bresp_q <= (write_sel.kind == RegSelNone) ? AxiRespSlverr : AxiRespOkay;
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Shadow configuration and the written-since-apply marks
+  // -----------------------------------------------------------------------------------------
+
+  cfg_t        [NumSensors-1:0]                                 shadow_cfg_q;
+  cfg_t        [NumSensors-1:0]                                 shadow_cfg_d;
+  cfg_t        [NumSensors-1:0]                                 active_cfg_q;
+  logic        [NumSensors-1:0]                                 table_written_q;
+  logic        [NumSensors-1:0]                                 table_written_d;
+  logic        [NumSensors-1:0]                                 table_write;
+  logic        [ AxilDataW-1:0]                                 enable_word;
+  logic        [ AxilDataW-1:0]                                 mode_word;
+  logic        [ AxilDataW-1:0]                                 enable_merged;
+  logic        [ AxilDataW-1:0]                                 mode_merged;
+  logic        [NumSensors-1:0][InitEntries-1:0][AxilDataW-1:0] entry_word;
+  logic        [NumSensors-1:0][  AxilDataW-1:0]                poll_word;
+  logic        [ AxilDataW-1:0]                                 entry_old;
+  init_entry_t                                                  entry_merged;
+
+  always_comb begin
+    enable_word = '0;
+    mode_word   = '0;
+    for (int s = 0; s < NumSensors; s++) begin
+      enable_word[s] = shadow_cfg_q[s].enable;
+      mode_word[s]   = shadow_cfg_q[s].force_poll;
+      poll_word[s]   = AxilDataW'(shadow_cfg_q[s].poll_period);
+      for (int e = 0; e < InitEntries; e++) begin
+        entry_word[s][e] = entry_to_word(shadow_cfg_q[s].init_table[e]);
+      end
+    end
+  end
+
+  // The addressed init entry before the write, selected once for all sensors.
+  always_comb begin
+    entry_old = '0;
+    for (int s = 0; s < NumSensors; s++) begin
+      for (int e = 0; e < InitEntries; e++) begin
+        if (write_sensor_hit[s] && write_entry_hit[e]) begin
+          entry_old = entry_word[s][e];
+        end
+      end
+    end
+  end
+
+  assign entry_merged  = word_to_entry(merge_lanes(entry_old, write_data, write_lane_mask));
+  assign enable_merged = merge_lanes(enable_word, write_data, write_lane_mask);
+  assign mode_merged   = merge_lanes(mode_word, write_data, write_lane_mask);
+
+  always_comb begin
+    shadow_cfg_d = shadow_cfg_q;
+    table_write  = '0;
+    if (write_commit) begin
+      for (int s = 0; s < NumSensors; s++) begin
+        case (write_sel.kind)
+          RegSelEnable: shadow_cfg_d[s].enable = enable_merged[s];
+          RegSelMode: shadow_cfg_d[s].force_poll = mode_merged[s];
+          RegSelPollPeriod: begin
+            if (write_sensor_hit[s]) begin
+              shadow_cfg_d[s].poll_period =
+                  PollPeriodW'(merge_lanes(poll_word[s], write_data, write_lane_mask));
+            end
+          end
+          RegSelInitEntry: begin
+            if (write_sensor_hit[s]) begin
+              for (int e = 0; e < InitEntries; e++) begin
+                if (write_entry_hit[e]) begin
+                  shadow_cfg_d[s].init_table[e] = entry_merged;
+                end
+              end
+              // Any strobed write counts, also one that leaves the value unchanged.
+              table_write[s] = |write_strb;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // A table write in the cycle of apply_ack reaches the shadow after the copy, so it stays
+  // marked for the next apply.
+  assign table_written_d = (table_written_q & ~{NumSensors{apply_ack_i}}) | table_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSensors; s++) begin
+        shadow_cfg_q[s] <= ResetSensorCfg;
+      end
+      table_written_q <= '0;
+    end else begin
+      shadow_cfg_q    <= shadow_cfg_d;
+      table_written_q <= table_written_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Apply, active configuration and restart pulses
+  // -----------------------------------------------------------------------------------------
+
+  logic                  apply_req_q;
+  logic                  apply_req_d;
+  logic                  apply_write;
+  logic [NumSensors-1:0] reinit_write;
+  logic [NumSensors-1:0] apply_restart;
+  logic [NumSensors-1:0] restart_q;
+  logic [NumSensors-1:0] restart_d;
+
+  assign apply_write = write_commit && (write_sel.kind == RegSelApply) && write_set_bits[0];
+
+  always_comb begin
+    for (int s = 0; s < NumSensors; s++) begin
+      reinit_write[s] = write_commit && (write_sel.kind == RegSelReinit) && write_set_bits[s];
+      // Restart a sensor whose table changed, or that is switched on by this apply.
+      apply_restart[s] = apply_ack_i &&
+          (table_written_q[s] || (shadow_cfg_q[s].enable && !active_cfg_q[s].enable));
+    end
+  end
+
+  // A new APPLY write in the cycle of apply_ack keeps the request pending: shadow writes
+  // committed in that cycle were not part of the copy.
+  assign apply_req_d = apply_write || (apply_req_q && !apply_ack_i);
+  assign restart_d   = reinit_write | apply_restart;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSensors; s++) begin
+        active_cfg_q[s] <= ResetSensorCfg;
+      end
+      apply_req_q <= 1'b0;
+      restart_q   <= '0;
+    end else begin
+      if (apply_ack_i) begin
+        active_cfg_q <= shadow_cfg_q;
+      end
+      apply_req_q <= apply_req_d;
+      restart_q   <= restart_d;
+    end
+  end
+
+  assign sensor_cfg_o = active_cfg_q;
+  assign restart_o    = restart_q;
+  assign apply_req_o  = apply_req_q;
+
+  // -----------------------------------------------------------------------------------------
+  // Per-sensor sticky status bits, counters and the FIFO high-water mark
+  // -----------------------------------------------------------------------------------------
+
+  logic [NumSensors-1:0]               stale_q;
+  logic [NumSensors-1:0]               stuck_q;
+  logic [NumSensors-1:0]               failed_q;
+  logic [NumSensors-1:0]               suspect_q;
+  logic [NumSensors-1:0]               stale_d;
+  logic [NumSensors-1:0]               stuck_d;
+  logic [NumSensors-1:0]               failed_d;
+  logic [NumSensors-1:0]               suspect_d;
+  logic [NumSensors-1:0]               status_clear;
+  logic [NumSensors-1:0]               suspect_event;
+  logic [NumSensors-1:0]               drop_event;
+  logic [NumSensors-1:0][CounterW-1:0] samples_q;
+  logic [NumSensors-1:0][CounterW-1:0] drops_q;
+  logic [NumSensors-1:0][CounterW-1:0] watchdog_events_q;
+  logic [  CounterW-1:0]               drop_count_q;
+  logic [FifoLevelW-1:0]               high_water_q;
+  logic [FifoLevelW-1:0]               high_water_d;
+
+  always_comb begin
+    for (int s = 0; s < NumSensors; s++) begin
+      status_clear[s] = write_commit && (write_sel.kind == RegSelStatus) && write_sensor_hit[s];
+      suspect_event[s] = suspect_i && (suspect_sensor_i == SensorIdxW'(s));
+      drop_event[s] = drop_i && (drop_sensor_i == SensorIdxW'(s));
+      // A write of one clears a sticky bit; an event in the same cycle sets it again.
+      stale_d[s] = (stale_q[s] && !(status_clear[s] && write_set_bits[StatusStale]))
+          || sensor_event_i[s].stale;
+      stuck_d[s] = (stuck_q[s] && !(status_clear[s] && write_set_bits[StatusStuck]))
+          || sensor_event_i[s].stuck;
+      failed_d[s] = (failed_q[s] && !(status_clear[s] && write_set_bits[StatusFailed]))
+          || sensor_event_i[s].failed;
+      suspect_d[s] = (suspect_q[s] && !(status_clear[s] && write_set_bits[StatusSuspect]))
+          || suspect_event[s];
+    end
+  end
+
+  // The level of this cycle counts, so a read never shows a level above the mark.
+  assign high_water_d = (fifo_level_i > high_water_q) ? fifo_level_i : high_water_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q           <= '0;
+      stuck_q           <= '0;
+      failed_q          <= '0;
+      suspect_q         <= '0;
+      samples_q         <= '0;
+      drops_q           <= '0;
+      watchdog_events_q <= '0;
+      drop_count_q      <= '0;
+      high_water_q      <= '0;
+    end else begin
+      stale_q      <= stale_d;
+      stuck_q      <= stuck_d;
+      failed_q     <= failed_d;
+      suspect_q    <= suspect_d;
+      high_water_q <= high_water_d;
+      if (drop_i) begin
+        drop_count_q <= drop_count_q + 1'b1;
+      end
+      for (int s = 0; s < NumSensors; s++) begin
+        if (sensor_event_i[s].sample) begin
+          samples_q[s] <= samples_q[s] + 1'b1;
+        end
+        if (drop_event[s]) begin
+          drops_q[s] <= drops_q[s] + 1'b1;
+        end
+        if (sensor_event_i[s].stale) begin
+          watchdog_events_q[s] <= watchdog_events_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Interrupt status, enable and output
+  // -----------------------------------------------------------------------------------------
+
+  logic [IrqCount-1:0] irq_status_q;
+  logic [IrqCount-1:0] irq_status_d;
+  logic [IrqCount-1:0] irq_enable_q;
+  logic [IrqCount-1:0] irq_enable_d;
+  logic [IrqCount-1:0] irq_set;
+  logic [IrqCount-1:0] irq_clear;
+  logic                irq_q;
+
+  always_comb begin
+    irq_set = '0;
+    for (int s = 0; s < NumSensors; s++) begin
+      irq_set[IrqFailed] = irq_set[IrqFailed] || sensor_event_i[s].failed;
+      irq_set[IrqStale]  = irq_set[IrqStale] || sensor_event_i[s].stale;
+      irq_set[IrqStuck]  = irq_set[IrqStuck] || sensor_event_i[s].stuck;
+    end
+    irq_set[IrqDrop] = drop_i;
+    irq_set[IrqSuspect] = suspect_i;
+    irq_set[IrqApplyDone] = apply_ack_i;
+  end
+
+  assign irq_clear = (write_commit && (write_sel.kind == RegSelIrqStatus)) ?
+      write_set_bits[IrqCount-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_enable_d = (write_commit && (write_sel.kind == RegSelIrqEnable)) ?
+      IrqCount'(merge_lanes(
+      AxilDataW'(irq_enable_q), write_data, write_lane_mask
+  )) : irq_enable_q;
+
+  // Registered from the next state, so irq_o always equals the AND of the two registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // -----------------------------------------------------------------------------------------
+  // AXI4-Lite read channel: decode, select and register in one stage
+  // -----------------------------------------------------------------------------------------
+
+  logic                                         arready_q;
+  logic                                         arready_d;
+  logic                                         rvalid_q;
+  logic                                         rvalid_d;
+  logic        [  AxilDataW-1:0]                rdata_q;
+  logic        [            1:0]                rresp_q;
+  logic                                         ar_take;
+  reg_decode_t                                  read_sel;
+  logic        [ NumSensors-1:0]                read_sensor_hit;
+  logic        [InitEntries-1:0]                read_entry_hit;
+  logic        [  AxilDataW-1:0]                read_word;
+  logic        [ NumSensors-1:0][AxilDataW-1:0] status_word;
+  logic        [ NumSensors-1:0][AxilDataW-1:0] format_word;
+
+  assign ar_take = axil_req_i.arvalid && arready_q;
+  assign read_sel = decode_address(axil_req_i.araddr[AxilAddrW-1:EntryShift]);
+  assign read_sensor_hit = sensor_onehot(read_sel.sensor);
+  assign read_entry_hit = entry_onehot(read_sel.entry);
+  assign rvalid_d = ar_take || (rvalid_q && !axil_req_i.rready);
+  assign arready_d = !rvalid_d;
+
+  always_comb begin
+    for (int s = 0; s < NumSensors; s++) begin
+      status_word[s] = '0;
+      status_word[s][StatusStateLsb+:3] = sensor_status_i[s].state;
+      status_word[s][StatusStale] = stale_q[s];
+      status_word[s][StatusStuck] = stuck_q[s];
+      status_word[s][StatusFailed] = failed_q[s];
+      status_word[s][StatusSuspect] = suspect_q[s];
+      status_word[s][StatusAttemptsLsb+:AttemptW] = sensor_status_i[s].attempts;
+      format_word[s] = AxilDataW'(sensor_status_i[s].format);
+    end
+  end
+
+  // Unmapped addresses read zero; read_sel.kind RegSelNone answers SLVERR.
+  always_comb begin
+    read_word = '0;
+    case (read_sel.kind)
+      RegSelId: read_word = IdValue;
+      RegSelVersion: read_word = VersionValue;
+      RegSelConfig: read_word = ConfigWord;
+      RegSelWatchdog: read_word = WatchdogWord;
+      RegSelApply: read_word = AxilDataW'(apply_req_q);
+      RegSelTimebase: read_word = AxilDataW'(time_i);
+      RegSelIrqStatus: read_word = AxilDataW'(irq_status_q);
+      RegSelIrqEnable: read_word = AxilDataW'(irq_enable_q);
+      RegSelFifoStatus: begin
+        read_word[FifoLevelLsb+:FifoLevelW] = fifo_level_i;
+        read_word[FifoHighWaterLsb+:FifoLevelW] = high_water_d;
+      end
+      RegSelDropCount: read_word = drop_count_q;
+      RegSelEnable: read_word = enable_word;
+      RegSelMode: read_word = mode_word;
+      default: begin
+        for (int s = 0; s < NumSensors; s++) begin
+          if (read_sensor_hit[s]) begin
+            case (read_sel.kind)
+              RegSelInitEntry: begin
+                for (int e = 0; e < InitEntries; e++) begin
+                  if (read_entry_hit[e]) begin
+                    read_word = entry_word[s][e];
+                  end
+                end
+              end
+              RegSelPollPeriod: read_word = poll_word[s];
+              RegSelStatus: read_word = status_word[s];
+              RegSelFormat: read_word = format_word[s];
+              RegSelSamples: read_word = samples_q[s];
+              RegSelDrops: read_word = drops_q[s];
+              RegSelWatchdogEvents: read_word = watchdog_events_q[s];
+              default: ;
+            endcase
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arready_q <= 1'b0;
+      rvalid_q  <= 1'b0;
+      rdata_q   <= '0;
+      rresp_q   <= AxiRespOkay;
+    end else begin
+      arready_q <= arready_d;
+      rvalid_q  <= rvalid_d;
+      if (ar_take) begin
+        rdata_q <= read_word;
+        rresp_q <= (read_sel.kind == RegSelNone) ? AxiRespSlverr : AxiRespOkay;
+      end
+    end
+  end
+
+  always_comb begin
+    axil_rsp_o = '0;
+    axil_rsp_o.awready = awready_q;
+    axil_rsp_o.wready = wready_q;
+    axil_rsp_o.bresp = bresp_q;
+    axil_rsp_o.bvalid = bvalid_q;
+    axil_rsp_o.arready = arready_q;
+    axil_rsp_o.rdata = rdata_q;
+    axil_rsp_o.rresp = rresp_q;
+    axil_rsp_o.rvalid = rvalid_q;
+  end
+
+  // Inputs this block does not use: AXI protection attributes, the byte offset inside a
+  // register, and the init-done event (the register map has no field for it).
+  logic [NumSensors-1:0] unused_init_done;
+  logic                  unused_axil;
+
+  always_comb begin
+    for (int s = 0; s < NumSensors; s++) begin
+      unused_init_done[s] = sensor_event_i[s].init_done;
+    end
+  end
+
+  assign unused_axil = ^{
+          axil_req_i.awprot,
+          axil_req_i.arprot,
+          axil_req_i.awaddr[EntryShift-1:0],
+          axil_req_i.araddr[EntryShift-1:0]
+      };
+
+  // -----------------------------------------------------------------------------------------
+  // Assertions
+  // -----------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Reset read by the assertions' disable iff only, not by any synchronous logic.
+  // verilator lint_off SYNCASYNCNET
+
+  // Every property looks one edge ahead (|=>): the first edge of a simulation samples the
+  // power-up state before any reset, and the check of an attempt started there falls into
+  // the reset that follows. An invariant is written as 1'b1 |=> invariant for that reason.
+
+  // B and R hold until taken, with stable response fields.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bvalid_q && !axil_req_i.bready |=> bvalid_q && $stable(
+      bresp_q
+  ))
+  else $error("ivory_csr: B response dropped or changed before bready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rvalid_q && !axil_req_i.rready |=> rvalid_q && $stable(
+      rdata_q
+  ) && $stable(
+      rresp_q
+  ))
+  else $error("ivory_csr: R response dropped or changed before rready");
+
+  // Every write that has both channels answers in the next cycle, every read likewise.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_commit |=> bvalid_q)
+  else $error("ivory_csr: write without a B response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_take |=> rvalid_q)
+  else $error("ivory_csr: read without an R response");
+
+  // The ready flops agree with the slots they guard, and nothing is taken while a response
+  // waits: one write and one read outstanding.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> awready_q == (!aw_full_q && !bvalid_q) && wready_q == (!w_full_q && !bvalid_q))
+  else $error("ivory_csr: AW or W ready does not match its slot and the B response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> arready_q == !rvalid_q)
+  else $error("ivory_csr: AR ready does not match the R response");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(bvalid_q && (aw_full_q || w_full_q)))
+  else $error("ivory_csr: write slot filled while a B response is pending");
+
+  // The scheduler acknowledges only a pending apply.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_i |=> $past(apply_req_q))
+  else $error("ivory_csr: apply_ack without apply_req");
+
+  // A restart lasts one cycle; a second cycle only when an apply follows a REINIT directly.
+  for (genvar s = 0; s < NumSensors; s++) begin : gen_restart_asserts
+    assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q[s] |=> !restart_q[s] || $past(
+        apply_ack_i
+    ))
+    else $error("ivory_csr: restart of sensor %0d longer than one cycle", s);
+  end
+
+  // The active configuration moves only in the cycle after apply_ack.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !apply_ack_i |=> $stable(sensor_cfg_o))
+  else $error("ivory_csr: sensor_cfg_o changed outside an apply");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> irq_q == |(irq_status_q & irq_enable_q))
+  else $error("ivory_csr: irq_o differs from IRQ_STATUS and IRQ_ENABLE");
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
