@@ -286,8 +286,10 @@ Details:
   pulse after the grant makes the next read pending.
 - FIRST is set in the first frame after every entry into streaming from INIT.
 - Watchdog (RUN): a counter restarted by each qualify pulse and on entering RUN; reaching
-  ``watchdog_cycles`` raises the stale event and restarts INIT. In POLL it is restarted by
-  each completed poll read.
+  ``watchdog_cycles`` raises the stale event and restarts INIT. In POLL the controller times
+  the reads itself, so the watchdog runs only while a poll read is pending or on the bus and
+  is restarted by each completed poll read: a POLL_PERIOD longer than ``watchdog_cycles``
+  polls normally.
 - Stuck: after a completed DATA read in RUN, if the synchronized INT is high in every
   cycle of a window of 2H (``sclk_div``) cycles after the response, the stuck event is
   raised and the sensor enters POLL. It returns to RUN once INT is seen low for
@@ -387,6 +389,7 @@ offset  name            access  reset         fields
 0x004   VERSION         RO      0x00010000    [31:16] major, [15:0] minor
 0x008   CONFIG          RO      from CFG      [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH,
                                               [23:16] SCLK_DIV, [31:24] GLITCH_CYCLES
+                                              (low 8 bits of each)
 0x00C   WATCHDOG        RO      from CFG      WATCHDOG_CYCLES
 0x010   APPLY           W1S     0             [0] write 1: request apply; reads 1 while
                                               pending

@@ -2,7 +2,7 @@
 // the request/response structs between units, the sample beat layout, flag bits, register
 // offsets and the ADXL345 register addresses the block uses.
 // Not every unit or configuration uses every shared constant.
-/* verilator lint_off UNUSEDPARAM */
+// verilator lint_off UNUSEDPARAM
 package ivory_accel_pkg;
 
   // ---------------------------------------------------------------------------------------------
@@ -286,4 +286,4 @@ package ivory_accel_pkg;
   endfunction
 
 endpackage
-/* verilator lint_on UNUSEDPARAM */
+// verilator lint_on UNUSEDPARAM

@@ -118,6 +118,22 @@ module ivory_frame_builder
   assert property (beat_valid_o |-> beat_o.reserved_hi == '0 && beat_o.reserved_lo == '0)
   else $error("ivory_frame_builder: a reserved field is not zero");
 
+  // SUSPECT and the axes follow from the bytes of the frame that made the beat; a copy of
+  // those bytes one cycle back keeps the checks independent of the beat register.
+  logic [MaxBurstBytes-1:0][7:0] frame_rdata_past;
+  always_ff @(posedge clk_i) begin
+    frame_rdata_past <= frame_i.rdata;
+  end
+
+  assert property (beat_valid_o |-> beat_o.flags[FlagSuspect] == (frame_rdata_past == '1))
+  else $error("ivory_frame_builder: SUSPECT does not match the all-0xFF test of the frame");
+
+  assert property (beat_valid_o |->
+      beat_o.x[AxisRawW-1:0] == {frame_rdata_past[1], frame_rdata_past[0][7:4]} &&
+      beat_o.y[AxisRawW-1:0] == {frame_rdata_past[3], frame_rdata_past[2][7:4]} &&
+      beat_o.z[AxisRawW-1:0] == {frame_rdata_past[5], frame_rdata_past[4][7:4]})
+  else $error("ivory_frame_builder: an axis is not assembled from DATAx1 and DATAx0[7:4]");
+
   // Each axis is a sign extension of a 12-bit value.
   assert property (beat_valid_o |-> beat_o.x[AxisW-1:AxisRawW-1] inside {'0, '1} &&
                    beat_o.y[AxisW-1:AxisRawW-1] inside {'0, '1} &&

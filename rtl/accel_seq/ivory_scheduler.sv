@@ -11,8 +11,8 @@ module ivory_scheduler
     parameter type frame_t = frame_req_t
 ) (
     input logic clk_i,
+    // The assertions' disable iff samples the asynchronous reset as a condition.
     // verilator lint_off SYNCASYNCNET
-    // the assertions' disable iff samples the asynchronous reset as a condition
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic [CFG.num_sensors-1:0] sensor_req_valid_i,

@@ -11,8 +11,8 @@ module ivory_sensor_ctrl
     parameter type event_t = sensor_event_t
 ) (
     input logic clk_i,
+    // The assertions' disable iff samples the asynchronous reset as a condition.
     // verilator lint_off SYNCASYNCNET
-    // the assertions' disable iff samples the asynchronous reset as a condition
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input cfg_t cfg_i,
@@ -66,33 +66,55 @@ module ivory_sensor_ctrl
   // State
   // -----------------------------------------------------------------------------------------------
 
-  sensor_state_e state_q, state_d;
+  sensor_state_e state_q;
+  sensor_state_e state_d;
   // Init table walk: current entry, whether the next enabled entry must be looked up first,
   // and the phase (write, then one-byte readback) with the entry's fields held for the transfer.
-  logic [EntryW-1:0] entry_q, entry_d;
-  logic scan_q, scan_d;
-  logic readback_q, readback_d;
-  logic [SpiAddrW-1:0] entry_addr_q, entry_addr_d;
-  logic [7:0] entry_data_q, entry_data_d;
-  logic [7:0] entry_mask_q, entry_mask_d;
-  logic [AttemptW-1:0] attempts_q, attempts_d;
-  logic [7:0] format_q, format_d;
+  logic [EntryW-1:0] entry_q;
+  logic [EntryW-1:0] entry_d;
+  logic scan_q;
+  logic scan_d;
+  logic readback_q;
+  logic readback_d;
+  logic [SpiAddrW-1:0] entry_addr_q;
+  logic [SpiAddrW-1:0] entry_addr_d;
+  logic [7:0] entry_data_q;
+  logic [7:0] entry_data_d;
+  logic [7:0] entry_mask_q;
+  logic [7:0] entry_mask_d;
+  logic [AttemptW-1:0] attempts_q;
+  logic [AttemptW-1:0] attempts_d;
+  logic [7:0] format_q;
+  logic [7:0] format_d;
   // Request bookkeeping: a request not yet granted, and a granted transfer awaiting done_i.
-  logic pending_q, pending_d;
-  logic outstanding_q, outstanding_d;
+  logic pending_q;
+  logic pending_d;
+  logic outstanding_q;
+  logic outstanding_d;
   // Metadata of the pending sample read.
-  logic [TimeW-1:0] sample_time_q, sample_time_d;
-  logic overrun_q, overrun_d;
-  logic polled_q, polled_d;
-  logic first_q, first_d;
-  logic [7:0] seq_q, seq_d;
+  logic [TimeW-1:0] sample_time_q;
+  logic [TimeW-1:0] sample_time_d;
+  logic overrun_q;
+  logic overrun_d;
+  logic polled_q;
+  logic polled_d;
+  logic first_q;
+  logic first_d;
+  logic [7:0] seq_q;
+  logic [7:0] seq_d;
   // Fault timers.
-  logic [WatchdogW-1:0] watchdog_q, watchdog_d;
-  logic stuck_watch_q, stuck_watch_d;
-  logic [StuckW-1:0] stuck_count_q, stuck_count_d;
-  logic [LowW-1:0] low_count_q, low_count_d;
-  logic [PollPeriodW-1:0] poll_count_q, poll_count_d;
-  event_t event_q, event_d;
+  logic [WatchdogW-1:0] watchdog_q;
+  logic [WatchdogW-1:0] watchdog_d;
+  logic stuck_watch_q;
+  logic stuck_watch_d;
+  logic [StuckW-1:0] stuck_count_q;
+  logic [StuckW-1:0] stuck_count_d;
+  logic [LowW-1:0] low_count_q;
+  logic [LowW-1:0] low_count_d;
+  logic [PollPeriodW-1:0] poll_count_q;
+  logic [PollPeriodW-1:0] poll_count_d;
+  event_t event_q;
+  event_t event_d;
 
   // -----------------------------------------------------------------------------------------------
   // Next enabled init entry at or after entry_q
@@ -130,6 +152,7 @@ module ivory_sensor_ctrl
   logic data_done;
   logic readback_match;
   logic watchdog_feed;
+  logic watchdog_running;
   logic watchdog_expired;
   logic stuck_detected;
   logic poll_expired;
@@ -147,7 +170,12 @@ module ivory_sensor_ctrl
   assign data_done = done_i && outstanding_q && streaming;
   assign readback_match = (rdata_i[0] & entry_mask_q) == (entry_data_q & entry_mask_q);
   assign watchdog_feed = (state_q == SensRun && qualify_i) || (state_q == SensPoll && data_done);
-  assign watchdog_expired = streaming && !watchdog_feed && (watchdog_q == WatchdogLast);
+  // In RUN the watchdog measures the time between data-ready pulses. In POLL the reads are
+  // timed by the controller itself, so it guards only a poll read that does not complete: a
+  // POLL_PERIOD longer than watchdog_cycles must not make the sensor stale between polls.
+  assign watchdog_running = (state_q == SensRun)
+      || (state_q == SensPoll && (pending_q || outstanding_q));
+  assign watchdog_expired = watchdog_running && !watchdog_feed && (watchdog_q == WatchdogLast);
   assign stuck_detected = (state_q == SensRun) && stuck_watch_q && int_sync_i
       && (stuck_count_q == StuckLast);
   assign poll_expired = (state_q == SensPoll) && (poll_count_q == '0);
@@ -202,7 +230,7 @@ module ivory_sensor_ctrl
     end
 
     // Timers that run inside their state; entering a state reloads them below.
-    if (streaming && !watchdog_expired) begin
+    if (watchdog_running && !watchdog_expired) begin
       watchdog_d = watchdog_feed ? '0 : watchdog_q + WatchdogW'(1);
     end
     if (state_q == SensRun && stuck_watch_q) begin
