@@ -205,6 +205,20 @@ module ivory_csr
     return entry;
   endfunction
 
+  // STATUS: live state and attempts, sticky flags in the order STALE, STUCK, FAILED, SUSPECT.
+  function automatic logic [AxilDataW-1:0] status_to_word(
+      logic [2:0] state, logic [AttemptW-1:0] attempts, logic [3:0] sticky_flags);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    word[StatusStateLsb+:3] = state;
+    word[StatusStale] = sticky_flags[0];
+    word[StatusStuck] = sticky_flags[1];
+    word[StatusFailed] = sticky_flags[2];
+    word[StatusSuspect] = sticky_flags[3];
+    word[StatusAttemptsLsb+:AttemptW] = attempts;
+    return word;
+  endfunction
+
   // Read-modify-write under the byte strobes: unstrobed lanes keep their old value.
   function automatic logic [AxilDataW-1:0] merge_lanes(logic [AxilDataW-1:0] old_word,
                                                        logic [AxilDataW-1:0] new_word,
@@ -305,20 +319,25 @@ module ivory_csr
   // Shadow configuration and the written-since-apply marks
   // -----------------------------------------------------------------------------------------
 
-  cfg_t        [NumSensors-1:0]                                 shadow_cfg_q;
-  cfg_t        [NumSensors-1:0]                                 shadow_cfg_d;
-  cfg_t        [NumSensors-1:0]                                 active_cfg_q;
-  logic        [NumSensors-1:0]                                 table_written_q;
-  logic        [NumSensors-1:0]                                 table_written_d;
-  logic        [NumSensors-1:0]                                 table_write;
-  logic        [ AxilDataW-1:0]                                 enable_word;
-  logic        [ AxilDataW-1:0]                                 mode_word;
-  logic        [ AxilDataW-1:0]                                 enable_merged;
-  logic        [ AxilDataW-1:0]                                 mode_merged;
-  logic        [NumSensors-1:0][InitEntries-1:0][AxilDataW-1:0] entry_word;
-  logic        [NumSensors-1:0][  AxilDataW-1:0]                poll_word;
-  logic        [ AxilDataW-1:0]                                 entry_old;
-  init_entry_t                                                  entry_merged;
+  cfg_t        [ NumSensors-1:0]                                 shadow_cfg_q;
+  cfg_t        [ NumSensors-1:0]                                 active_cfg_q;
+  logic        [ NumSensors-1:0]                                 table_written_q;
+  logic        [ NumSensors-1:0]                                 table_written_d;
+  logic        [ NumSensors-1:0]                                 table_write;
+  logic        [  AxilDataW-1:0]                                 enable_word;
+  logic        [  AxilDataW-1:0]                                 mode_word;
+  logic        [  AxilDataW-1:0]                                 enable_merged;
+  logic        [  AxilDataW-1:0]                                 mode_merged;
+  logic        [ NumSensors-1:0][InitEntries-1:0][AxilDataW-1:0] entry_word;
+  logic        [ NumSensors-1:0][  AxilDataW-1:0]                poll_word;
+  logic        [  AxilDataW-1:0]                                 entry_old;
+  init_entry_t                                                   entry_merged;
+  logic        [  AxilDataW-1:0]                                 poll_old;
+  logic        [PollPeriodW-1:0]                                 poll_merged;
+  logic                                                          enable_write;
+  logic                                                          mode_write;
+  logic        [ NumSensors-1:0]                                 poll_write;
+  logic        [ NumSensors-1:0][InitEntries-1:0]                entry_write;
 
   always_comb begin
     enable_word = '0;
@@ -326,17 +345,28 @@ module ivory_csr
     for (int s = 0; s < NumSensors; s++) begin
       enable_word[s] = shadow_cfg_q[s].enable;
       mode_word[s]   = shadow_cfg_q[s].force_poll;
-      poll_word[s]   = AxilDataW'(shadow_cfg_q[s].poll_period);
-      for (int e = 0; e < InitEntries; e++) begin
-        entry_word[s][e] = entry_to_word(shadow_cfg_q[s].init_table[e]);
-      end
     end
   end
 
-  // The addressed init entry before the write, selected once for all sensors.
+  // Per-sensor word arrays come from generate loops, not procedural ones: with one sensor
+  // and --public-flat-rw, Verilator 5.052 runs out of memory on a procedural loop that
+  // writes an element of a [0:0] array of words from another such array.
+  for (genvar s = 0; s < NumSensors; s++) begin : gen_shadow_words
+    assign poll_word[s] = AxilDataW'(shadow_cfg_q[s].poll_period);
+    for (genvar e = 0; e < InitEntries; e++) begin : gen_entry
+      assign entry_word[s][e] = entry_to_word(shadow_cfg_q[s].init_table[e]);
+    end
+  end
+
+  // The addressed init entry and poll period before the write, selected once for all
+  // sensors and merged under the strobes.
   always_comb begin
     entry_old = '0;
+    poll_old  = '0;
     for (int s = 0; s < NumSensors; s++) begin
+      if (write_sensor_hit[s]) begin
+        poll_old = poll_word[s];
+      end
       for (int e = 0; e < InitEntries; e++) begin
         if (write_sensor_hit[s] && write_entry_hit[e]) begin
           entry_old = entry_word[s][e];
@@ -345,39 +375,22 @@ module ivory_csr
     end
   end
 
-  assign entry_merged  = word_to_entry(merge_lanes(entry_old, write_data, write_lane_mask));
+  assign entry_merged = word_to_entry(merge_lanes(entry_old, write_data, write_lane_mask));
+  assign poll_merged = PollPeriodW'(merge_lanes(poll_old, write_data, write_lane_mask));
   assign enable_merged = merge_lanes(enable_word, write_data, write_lane_mask);
-  assign mode_merged   = merge_lanes(mode_word, write_data, write_lane_mask);
+  assign mode_merged = merge_lanes(mode_word, write_data, write_lane_mask);
 
-  always_comb begin
-    shadow_cfg_d = shadow_cfg_q;
-    table_write  = '0;
-    if (write_commit) begin
-      for (int s = 0; s < NumSensors; s++) begin
-        case (write_sel.kind)
-          RegSelEnable: shadow_cfg_d[s].enable = enable_merged[s];
-          RegSelMode: shadow_cfg_d[s].force_poll = mode_merged[s];
-          RegSelPollPeriod: begin
-            if (write_sensor_hit[s]) begin
-              shadow_cfg_d[s].poll_period =
-                  PollPeriodW'(merge_lanes(poll_word[s], write_data, write_lane_mask));
-            end
-          end
-          RegSelInitEntry: begin
-            if (write_sensor_hit[s]) begin
-              for (int e = 0; e < InitEntries; e++) begin
-                if (write_entry_hit[e]) begin
-                  shadow_cfg_d[s].init_table[e] = entry_merged;
-                end
-              end
-              // Any strobed write counts, also one that leaves the value unchanged.
-              table_write[s] = |write_strb;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
+  // Write enables per field group; the shadow flops load only the addressed group.
+  assign enable_write = write_commit && (write_sel.kind == RegSelEnable);
+  assign mode_write = write_commit && (write_sel.kind == RegSelMode);
+
+  for (genvar s = 0; s < NumSensors; s++) begin : gen_shadow_write
+    assign poll_write[s] = write_commit && (write_sel.kind == RegSelPollPeriod)
+        && write_sensor_hit[s];
+    assign entry_write[s] = (write_commit && (write_sel.kind == RegSelInitEntry)
+        && write_sensor_hit[s]) ? write_entry_hit : '0;
+    // Any strobed write counts, also one that leaves the value unchanged.
+    assign table_write[s] = (|entry_write[s]) && (|write_strb);
   end
 
   // A table write in the cycle of apply_ack reaches the shadow after the copy, so it stays
@@ -391,7 +404,22 @@ module ivory_csr
       end
       table_written_q <= '0;
     end else begin
-      shadow_cfg_q    <= shadow_cfg_d;
+      for (int s = 0; s < NumSensors; s++) begin
+        if (enable_write) begin
+          shadow_cfg_q[s].enable <= enable_merged[s];
+        end
+        if (mode_write) begin
+          shadow_cfg_q[s].force_poll <= mode_merged[s];
+        end
+        if (poll_write[s]) begin
+          shadow_cfg_q[s].poll_period <= poll_merged;
+        end
+        for (int e = 0; e < InitEntries; e++) begin
+          if (entry_write[s][e]) begin
+            shadow_cfg_q[s].init_table[e] <= entry_merged;
+          end
+        end
+      end
       table_written_q <= table_written_d;
     end
   end
@@ -592,17 +620,15 @@ module ivory_csr
   assign rvalid_d = ar_take || (rvalid_q && !axil_req_i.rready);
   assign arready_d = !rvalid_d;
 
-  always_comb begin
-    for (int s = 0; s < NumSensors; s++) begin
-      status_word[s] = '0;
-      status_word[s][StatusStateLsb+:3] = sensor_status_i[s].state;
-      status_word[s][StatusStale] = stale_q[s];
-      status_word[s][StatusStuck] = stuck_q[s];
-      status_word[s][StatusFailed] = failed_q[s];
-      status_word[s][StatusSuspect] = suspect_q[s];
-      status_word[s][StatusAttemptsLsb+:AttemptW] = sensor_status_i[s].attempts;
-      format_word[s] = AxilDataW'(sensor_status_i[s].format);
-    end
+  for (genvar s = 0; s < NumSensors; s++) begin : gen_status_words
+    assign status_word[s] = status_to_word(
+        sensor_status_i[s].state,
+        sensor_status_i[s].attempts,
+        {
+          suspect_q[s], failed_q[s], stuck_q[s], stale_q[s]
+        }
+    );
+    assign format_word[s] = AxilDataW'(sensor_status_i[s].format);
   end
 
   // Unmapped addresses read zero; read_sel.kind RegSelNone answers SLVERR.
