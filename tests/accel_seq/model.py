@@ -67,6 +67,10 @@ class Config:
         """nCS low time of the six-byte sample read (specification section 4.2)."""
         return self.half_period + 8 * (1 + SAMPLE_BYTES) * self.sclk_div + self.half_period
 
+    def one_byte_cycles(self) -> int:
+        """nCS low time of a one-byte init write or readback (specification section 4.2)."""
+        return self.half_period + 8 * 2 * self.sclk_div + self.half_period
+
     def gap_cycles(self) -> int:
         return self.sclk_div
 
