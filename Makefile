@@ -1,5 +1,5 @@
 # ivory-accel: lint, simulation and elaboration checks, and the layout flow.
-# make all (lint test elab) is what CI runs; make pnr runs the OpenROAD flow on ihp-sg13g2.
+# make all (lint elab test) is what CI runs; make pnr runs the OpenROAD flow on ihp-sg13g2.
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -25,7 +25,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 .PHONY: all lint lint-verilator lint-slang lint-format lint-verible test elab pnr clean
 
-all: lint test elab
+all: lint elab test
 
 lint: lint-verilator lint-slang lint-format lint-verible
 
@@ -65,8 +65,12 @@ lint-verible:
 	verible-verilog-lint $(if $(VERIBLE_LINT_RULES),--rules_config $(VERIBLE_LINT_RULES)) $(RTL_SV)
 
 # TEST=<expression> selects tests by name (pytest -k).
+# The latency tests write their measured figures next to their builds; they are printed
+# after the run so a CI log carries them.
 test:
+	rm -f $(BUILD)/sim/*/*.latency.txt
 	$(PYTHON) -m pytest $(if $(TEST),-k '$(TEST)')
+	@cat $(BUILD)/sim/*/*.latency.txt 2>/dev/null || true
 
 # Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
 # an undriven, a multiply driven or an initialised net (flow/accel_seq/elab.tcl).
