@@ -522,7 +522,8 @@ state), ``done_o[N]``, ``rdata_o``; ``spi_req_valid_o``, ``spi_req_ready_i``,
 
 Wrappers in ``rtl/common``: ``ivory_sync_cell`` (``STAGES``, ``RESET_VALUE``; ``d_i``,
 ``q_o``), ``ivory_reset_sync`` (``rst_ni``, ``test_mode_i``, ``rst_no``),
-``ivory_ram_1r1w`` (``WIDTH``, ``DEPTH``; write port ``wr_en_i``, ``wr_addr_i``,
+``ivory_ram_1r1w`` (``WIDTH``, ``DEPTH``; ``rst_ni`` for its checks only; write port
+``wr_en_i``, ``wr_addr_i``,
 ``wr_data_i``; read port ``rd_en_i``, ``rd_addr_i``, ``rd_data_o`` one cycle later).
 
 14. Verification

@@ -205,6 +205,7 @@ module ivory_stream_fifo
       .DEPTH(RamDepth)
   ) u_ram (
       .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .wr_en_i  (push_to_ram),
       .wr_addr_i(wr_addr_q),
       .wr_data_i(beat_in),

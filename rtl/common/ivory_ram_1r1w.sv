@@ -7,6 +7,10 @@ module ivory_ram_1r1w #(
     localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    // The user's reset, read only by the checks below: the array itself has none.
+    // verilator lint_off SYNCASYNCNET
+    input  logic             rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input  logic             wr_en_i,
     input  logic [AddrW-1:0] wr_addr_i,
     input  logic [WIDTH-1:0] wr_data_i,
@@ -48,12 +52,12 @@ module ivory_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  // The RAM has no reset, so these run from the first edge: the user holds its enables low
-  // while its own reset is asserted.
-  assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < DEPTH)
+  // Off while the user's reset is asserted, when its enables and addresses may still hold
+  // their power-up values.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> 32'(wr_addr_i) < DEPTH)
   else $error("ivory_ram_1r1w: write address %0d out of range", wr_addr_i);
 
-  assert property (@(posedge clk_i) rd_en_i |-> 32'(rd_addr_i) < DEPTH)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> 32'(rd_addr_i) < DEPTH)
   else $error("ivory_ram_1r1w: read address %0d out of range", rd_addr_i);
 `endif
 
