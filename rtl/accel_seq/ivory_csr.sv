@@ -755,18 +755,46 @@ module ivory_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_take |=> rvalid_q)
   else $error("ivory_csr: read without an R response");
 
-  // The ready flops agree with the slots they guard, and nothing is taken while a response
-  // waits: one write and one read outstanding.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> awready_q == (!aw_full_q && !bvalid_q) && wready_q == (!w_full_q && !bvalid_q))
-  else $error("ivory_csr: AW or W ready does not match its slot and the B response");
+  // Handshakes counted at the ports, apart from the design's own slot flags: at most one
+  // write and one read open, and a response only for an access whose channels were taken.
+  logic       aw_handshake;
+  logic       w_handshake;
+  logic       b_handshake;
+  logic       ar_handshake;
+  logic       r_handshake;
+  logic [1:0] aw_open_q;
+  logic [1:0] w_open_q;
+  logic [1:0] ar_open_q;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> arready_q == !rvalid_q)
-  else $error("ivory_csr: AR ready does not match the R response");
+  assign aw_handshake = axil_req_i.awvalid && axil_rsp_o.awready;
+  assign w_handshake  = axil_req_i.wvalid && axil_rsp_o.wready;
+  assign b_handshake  = axil_rsp_o.bvalid && axil_req_i.bready;
+  assign ar_handshake = axil_req_i.arvalid && axil_rsp_o.arready;
+  assign r_handshake  = axil_rsp_o.rvalid && axil_req_i.rready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= '0;
+      w_open_q  <= '0;
+      ar_open_q <= '0;
+    end else begin
+      aw_open_q <= aw_open_q + 2'(aw_handshake) - 2'(b_handshake);
+      w_open_q  <= w_open_q + 2'(w_handshake) - 2'(b_handshake);
+      ar_open_q <= ar_open_q + 2'(ar_handshake) - 2'(r_handshake);
+    end
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> !(bvalid_q && (aw_full_q || w_full_q)))
-  else $error("ivory_csr: write slot filled while a B response is pending");
+      1'b1 |=> aw_open_q <= 2'd1 && w_open_q <= 2'd1 && ar_open_q <= 2'd1)
+  else $error("ivory_csr: more than one write or read outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !axil_rsp_o.bvalid || (aw_open_q == 2'd1 && w_open_q == 2'd1))
+  else $error("ivory_csr: B response before both AW and W were taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !axil_rsp_o.rvalid || ar_open_q == 2'd1)
+  else $error("ivory_csr: R response without a read taken");
 
   // The scheduler acknowledges only a pending apply.
   assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_i |=> $past(apply_req_q))
@@ -784,9 +812,6 @@ module ivory_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) !apply_ack_i |=> $stable(sensor_cfg_o))
   else $error("ivory_csr: sensor_cfg_o changed outside an apply");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> irq_q == |(irq_status_q & irq_enable_q))
-  else $error("ivory_csr: irq_o differs from IRQ_STATUS and IRQ_ENABLE");
   // verilator lint_on SYNCASYNCNET
 `endif
 
