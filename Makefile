@@ -9,6 +9,14 @@ FILELIST := rtl/accel_seq/accel_seq.f
 TOP      := ivory_accel_seq
 # Thin tops for non-default configurations; each file holds one module named as the file.
 WRAPPERS := $(sort $(wildcard tests/accel_seq/wrappers/*.sv))
+# Wrapper tops that the tests also build with other parameters, as top:NAME=VALUE,...;
+# lint and elab check each of these configurations too.
+CONFIG_BUILDS := tb_accel_seq_cfg:NUM_SENSORS=1 tb_accel_seq_cfg:NUM_SENSORS=8 \
+  tb_csr_cfg:NUM_SENSORS=8,SCLK_DIV=8,GLITCH_CYCLES=3,WATCHDOG_CYCLES=100000,FIFO_DEPTH=32
+# Shell fragment: for each configuration build, sets top, wrapper and gflags (-G options).
+for_config = for build in $(CONFIG_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/accel_seq/wrappers/$$top.sv; \
+	  gflags=$$(echo "$${build\#*:}" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' ');
 RTL_SV   := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh' 2>/dev/null))
 ALL_SV   := $(sort $(shell find rtl tests -name '*.sv' -o -name '*.svh' 2>/dev/null))
 
@@ -37,6 +45,10 @@ lint-verilator:
 	  echo "verilator --lint-only -Wall -F $(FILELIST) $$wrapper --top-module $$top"; \
 	  verilator --lint-only -Wall -F $(FILELIST) $$wrapper --top-module $$top; \
 	done
+	@$(for_config) \
+	  echo "verilator --lint-only -Wall -F $(FILELIST) $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall -F $(FILELIST) $$wrapper --top-module $$top $$gflags; \
+	done
 
 lint-slang:
 	@$(call need,slang)
@@ -45,6 +57,10 @@ lint-slang:
 	  top=$$(basename $$wrapper .sv); \
 	  echo "slang -Werror -F $(FILELIST) $$wrapper --top $$top"; \
 	  slang -Werror -F $(FILELIST) $$wrapper --top $$top; \
+	done
+	@$(for_config) \
+	  echo "slang -Werror -F $(FILELIST) $$wrapper --top $$top $$gflags"; \
+	  slang -Werror -F $(FILELIST) $$wrapper --top $$top $$gflags; \
 	done
 
 lint-format:
@@ -78,14 +94,17 @@ elab:
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@run_elab() { \
-	  top=$$1; extra=$${2:-}; log=$(BUILD)/elab/$$top.log; \
+	  top=$$1; extra=$${2:-}; name=$$top$${3:-}; log=$(BUILD)/elab/$$name.log; \
 	  echo "elab: $$top $$extra (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
 	  TMPDIR=/tmp ELAB_FILELIST=$(FILELIST) ELAB_TOP=$$top ELAB_EXTRA="$$extra" \
-	    ELAB_RTLIL=$(BUILD)/elab/$$top.il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	    ELAB_RTLIL=$(BUILD)/elab/$$name.il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
 	    || { tail -n 40 $$log; return 1; }; \
 	}; \
 	run_elab $(TOP); \
-	for wrapper in $(WRAPPERS); do run_elab $$(basename $$wrapper .sv) $$wrapper; done
+	for wrapper in $(WRAPPERS); do run_elab $$(basename $$wrapper .sv) $$wrapper; done; \
+	$(for_config) \
+	  run_elab $$top "$$wrapper $$gflags" "_$$(echo $$gflags | tr -dc 'A-Za-z0-9_=' )"; \
+	done
 
 # The stock OpenROAD flow (FLOW_HOME: OpenROAD-flow-scripts' flow folder), run in build/pnr.
 pnr:

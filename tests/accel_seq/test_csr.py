@@ -2,7 +2,7 @@
 
 A passive monitor checks every AXI4-Lite handshake and every cycle against the register model
 (csr_model.py): channel rules, responses, read data, sensor_cfg_o, restart_o, apply_req_o and
-irq_o. Test tops: wrappers/tb_csr.sv (default configuration) and tb_csr_n8.sv (eight sensors).
+irq_o. Test top: wrappers/tb_csr_cfg.sv, built at the default configuration and for eight sensors.
 """
 
 from __future__ import annotations
@@ -35,15 +35,16 @@ SOURCES = [
     REPO_ROOT / "rtl" / "accel_seq" / "ivory_accel_pkg.sv",
     REPO_ROOT / "rtl" / "accel_seq" / "ivory_csr.sv",
 ]
-WRAPPER = TESTS_DIR / "wrappers" / "tb_csr.sv"
-WRAPPER_N8 = TESTS_DIR / "wrappers" / "tb_csr_n8.sv"
+WRAPPER = TESTS_DIR / "wrappers" / "tb_csr_cfg.sv"
 
 CLK_NS = 20
 WORD_MASK = 0xFFFF_FFFF
-# The configurations the wrappers are built with (checked against the wrapper's outputs).
+# The configurations the wrapper is built with (checked against the wrapper's outputs), named
+# to the simulation by +csr_config=<name>. "default" is built with the wrapper's default
+# parameters; every other one sets them from its entry here (build_parameters).
 CONFIGS = {
-    "tb_csr": CsrConfig(num_sensors=4, sclk_div=12, glitch_cycles=8, watchdog_cycles=31250, fifo_depth=16),
-    "tb_csr_n8": CsrConfig(num_sensors=8, sclk_div=8, glitch_cycles=3, watchdog_cycles=100000, fifo_depth=32),
+    "default": CsrConfig(num_sensors=4, sclk_div=12, glitch_cycles=8, watchdog_cycles=31250, fifo_depth=16),
+    "n8": CsrConfig(num_sensors=8, sclk_div=8, glitch_cycles=3, watchdog_cycles=100000, fifo_depth=32),
 }
 HANDSHAKE_LIMIT = 64  # cycles a valid may wait for ready before the test fails
 REINIT_SLACK = 2  # cycles after the B handshake in which a REINIT pulse may still appear
@@ -84,9 +85,9 @@ class CsrBench:
 
     def __init__(self, dut, seed_name: str):
         self.dut = dut
-        self.name = dut._name
+        self.name = str(cocotb.plusargs.get("csr_config", ""))
         if self.name not in CONFIGS:
-            raise AssertionError(f"no configuration known for test top {self.name}")
+            raise AssertionError(f"no configuration known by the name {self.name!r} (+csr_config)")
         self.cfg = CONFIGS[self.name]
         self.n = self.cfg.num_sensors
         self.model = CsrModel(self.cfg)
@@ -1365,17 +1366,29 @@ async def random_register_sequence(dut):
 # ----------------------------------------------------------------------------------------------
 
 
+def build_parameters(cfg: CsrConfig) -> dict:
+    """The wrapper's parameters for a configuration."""
+    return {
+        "NUM_SENSORS": cfg.num_sensors,
+        "SCLK_DIV": cfg.sclk_div,
+        "GLITCH_CYCLES": cfg.glitch_cycles,
+        "WATCHDOG_CYCLES": cfg.watchdog_cycles,
+        "FIFO_DEPTH": cfg.fifo_depth,
+    }
+
+
 def test_csr_default():
     """Every cocotb test on the default configuration (four sensors)."""
     import simrun
 
     simrun.run(
-        toplevel="tb_csr",
+        toplevel="tb_csr_cfg",
         test_module="test_csr",
         build_name="csr_default",
         seed_name="csr_default_config",
         sources=SOURCES,
         extra_sources=[WRAPPER],
+        plusargs=["+csr_config=default"],
     )
 
 
@@ -1384,12 +1397,14 @@ def test_csr_n8():
     import simrun
 
     simrun.run(
-        toplevel="tb_csr_n8",
+        toplevel="tb_csr_cfg",
         test_module="test_csr",
         build_name="csr_n8",
         seed_name="csr_eight_sensors",
         sources=SOURCES,
-        extra_sources=[WRAPPER_N8],
+        extra_sources=[WRAPPER],
+        parameters=build_parameters(CONFIGS["n8"]),
+        plusargs=["+csr_config=n8"],
         testcase=[
             "reset_values_and_access_types",
             "slverr_whole_space",

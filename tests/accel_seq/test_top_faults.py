@@ -11,40 +11,30 @@ fault_expect.py, built on that model. Every test runs and checks the SPI bus mon
 
 from __future__ import annotations
 
-import random
-
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
-from cocotb.utils import get_time_from_sim_steps
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamSink
+from cocotb.triggers import ReadOnly, Timer
 
 import fault_expect as fe
 import model
 import pkg_structs
-from plant import Adxl345Plant, IntLines, SdioBus
-from spi_monitor import SpiBusMonitor
+from top_bench import (
+    CLK_NS,
+    FIRST_EDGE_NS,
+    NUM_SENSORS,
+    ODR_CYCLES,
+    OFF_EDGE_NS,
+    TopBench,
+    now_ns,
+)
 
-CLK_NS = model.CLK_PERIOD_NS
-ODR_PERIOD_NS = 312_500  # 3200 Hz output data rate
-ODR_CYCLES = ODR_PERIOD_NS // CLK_NS
 WATCHDOG_CYCLES = 31_250  # configuration default
 POLL_PERIOD = fe.POLL_PERIOD_DEFAULT
-# Pin changes the bench makes land this far after a rising clock edge, never on one.
-OFF_EDGE_NS = 7
-RESET_CYCLES = 10
-FIRST_EDGE_NS = CLK_NS // 2  # the clock starts low
-NUM_SENSORS = 4
 
 # Register map (specification section 10).
 REG_APPLY = 0x010
 REG_REINIT = 0x014
 REG_IRQ_STATUS = 0x020
 REG_IRQ_ENABLE = 0x024
-SENSOR_BASE = 0x100
-SENSOR_STRIDE = 0x40
 SENS_INIT_ENTRY = 0x00
 SENS_STATUS = 0x24
 SENS_FORMAT = 0x28
@@ -81,40 +71,10 @@ SAMPLE_READ_LOW = HALF + 56 * 2 * HALF + HALF
 GAP = 2 * HALF
 
 
-def now_ns() -> float:
-    return get_sim_time("ns")
-
-
 def spec_axis(low: int, high: int) -> int:
     """{DATAx1, DATAx0[7:4]} as 12-bit two's complement, sign-extended to 16 (specification section 7)."""
     value = (high << 4) | (low >> 4)
     return value | 0xF000 if value & 0x800 else value
-
-
-def healthy_source(rng):
-    """Six random data bytes per sample, never all 0xFF (that pattern means floating SDIO)."""
-
-    def next_sample():
-        while True:
-            values = [rng.randrange(256) for _ in range(6)]
-            if values != [0xFF] * 6:
-                return values
-
-    return next_sample
-
-
-class RecordingIntLines(IntLines):
-    """IntLines that also keeps every level change per line, for the model."""
-
-    def __init__(self, handle, width):
-        self.changes = {index: [] for index in range(width)}
-        super().__init__(handle, width)
-
-    def set(self, index, level):
-        level = 1 if level else 0
-        if self.get(index) != level:
-            self.changes[index].append((now_ns(), level))
-        super().set(index, level)
 
 
 class Epoch:
@@ -127,97 +87,39 @@ class Epoch:
         self.label = label
 
 
-class FaultBench:
+class FaultBench(TopBench):
     """The block, four plants, the bus monitor, the stream sink, the register master and the record."""
 
+    WAIT_STEP_CYCLES = 50
+    READ_END_STEP_CYCLES = 20
+
     def __init__(self, dut, num_sensors=NUM_SENSORS):
-        self.dut = dut
-        self.num_sensors = num_sensors
-        self.cfg = model.Config(num_sensors=num_sensors)
-        self.rng = random.Random(cocotb.RANDOM_SEED)
+        super().__init__(dut, num_sensors)
         self.epochs: list[Epoch] = []
-        self.snapshots = {sensor: [] for sensor in range(num_sensors)}
         self.restarts = {sensor: [] for sensor in range(num_sensors)}
         self.status_cleared = {sensor: {} for sensor in range(num_sensors)}
         self.irq_cleared = {}
         self.apply_done = []
         self.irq_enable = 0
-        self.stream_start = {}
+        self._before_release = None
 
     # ---------------------------------------------------------------------------------------------
 
     async def start(self, before_release=None):
-        dut = self.dut
-        # The first evaluation sees the clock low and rst_ni high (written before it, not in the
-        # first ReadWrite phase); rst_ni then falls before the first rising clock edge, so every
-        # flop is reset by the asynchronous edge whatever its random power-up value. Clock
-        # edges are at 10 + 20 k ns.
-        dut.clk_i.value = Immediate(0)
-        dut.rst_ni.value = Immediate(1)
-        dut.test_mode_i.value = Immediate(0)
-        Clock(dut.clk_i, CLK_NS, unit="ns").start(start_high=False)
-        await Timer(1, unit="ns")
-        dut.rst_ni.value = 0
-        self.int_lines = RecordingIntLines(dut.int_i, self.num_sensors)
-        self.sdio = SdioBus(dut.spi_sdio_o, dut.spi_sdio_oe_o, dut.spi_sdio_i)
-        self.axil = AxiLiteMaster(
-            AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni, reset_active_level=False
-        )
-        # Let the asynchronous reset settle the outputs before anything watches them.
-        await Timer(CLK_NS, unit="ns")
-        self.sdio.start()
-        self.plants = [
-            Adxl345Plant(index, dut.spi_sclk_o, dut.spi_ncs_o, self.sdio, self.int_lines)
-            for index in range(self.num_sensors)
-        ]
-        for plant in self.plants:
-            plant.start()
-        self.monitor = SpiBusMonitor(
-            dut.spi_sclk_o,
-            dut.spi_ncs_o,
-            self.num_sensors,
-            dut.spi_sdio_o,
-            dut.spi_sdio_oe_o,
-            self.sdio,
-            clk_period_ns=CLK_NS,
-            sclk_div=self.cfg.sclk_div,
-            rst_n=dut.rst_ni,
-        )
-        self.monitor.start()
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk_i)
-        self.scoreboard = model.Scoreboard(self.num_sensors, log=dut._log)
-        self.sources = [healthy_source(random.Random(self.rng.random())) for _ in range(self.num_sensors)]
-        cocotb.start_soon(self._collect())
-        cocotb.start_soon(self._watch_ncs())
-        if before_release is not None:
-            before_release(self)
-        await Timer(FIRST_EDGE_NS + RESET_CYCLES * CLK_NS + OFF_EDGE_NS - now_ns(), unit="ns")
-        self._release("power-on")
+        """The common start-up; before_release(bench) runs with the models up and rst_ni low."""
+        self._before_release = before_release
+        await super().start()
+        self.epochs.append(Epoch(self.reset_release_ns, "power-on"))
+
+    def before_release(self):
+        self.start_healthy_sources()
+        self.watch_ncs()
+        if self._before_release is not None:
+            self._before_release(self)
 
     def _release(self, label):
         self.dut.rst_ni.value = 1
         self.epochs.append(Epoch(now_ns(), label))
-
-    async def _collect(self):
-        while True:
-            frame = await self.sink.recv()
-            self.scoreboard.receive_frame(frame, get_time_from_sim_steps(frame.sim_time_start, unit="ns"))
-
-    async def _watch_ncs(self):
-        """The plant's data registers at every nCS fall: what each read should return."""
-        previous = (1 << self.num_sensors) - 1
-        while True:
-            await self.dut.spi_ncs_o.value_change
-            value = self.dut.spi_ncs_o.value
-            if not value.is_resolvable:
-                continue
-            level = int(value)
-            fell = previous & ~level
-            for sensor in range(self.num_sensors):
-                if fell >> sensor & 1:
-                    regs = self.plants[sensor].regs[model.REG_DATAX0 : model.REG_DATAX0 + 6]
-                    self.snapshots[sensor].append((now_ns(), list(regs)))
-            previous = level
 
     # ---------------------------------------------------------------------------------------------
     # Time and waiting
@@ -226,23 +128,6 @@ class FaultBench:
     @property
     def epoch(self) -> Epoch:
         return self.epochs[-1]
-
-    async def cycles(self, count):
-        if count > 0:
-            await ClockCycles(self.dut.clk_i, count)
-
-    async def off_edge(self):
-        await RisingEdge(self.dut.clk_i)
-        await Timer(OFF_EDGE_NS, unit="ns")
-
-    async def wait_for(self, condition, what, limit_cycles, step=50):
-        """Wait until condition() holds, checked every `step` cycles; fail after limit_cycles."""
-        waited = 0
-        while not condition():
-            if waited >= limit_cycles:
-                raise AssertionError(f"{what}: not seen within {limit_cycles} cycles (at {now_ns():.0f} ns)")
-            await ClockCycles(self.dut.clk_i, step)
-            waited += step
 
     # ---------------------------------------------------------------------------------------------
     # Record
@@ -263,64 +148,17 @@ class FaultBench:
     def init_writes_after(self, sensor, time_ns):
         return [t for t in self.plants[sensor].transactions if t["start_ns"] > time_ns and t["rw"] == 0]
 
-    def bus_idle(self):
-        return not any(plant.selected for plant in self.plants)
-
-    def last_transfer_end_ns(self):
-        ends = [plant.transactions[-1]["end_ns"] for plant in self.plants if plant.transactions]
-        return max(ends) if ends else 0.0
-
-    async def wait_read_end(self, sensor, limit_cycles=3 * ODR_CYCLES):
-        """Wait for the end of this sensor's next DATA read; returns the transaction."""
-        count = len(self.data_reads(sensor))
-        await self.wait_for(lambda: len(self.data_reads(sensor)) > count, f"a DATA read of sensor {sensor}",
-                            limit_cycles, step=20)
-        return self.data_reads(sensor)[-1]
-
     async def wait_ncs_rise(self, sensor, limit_cycles=3 * ODR_CYCLES):
         """Wait (on nCS edges) for the end of this sensor's current or next transfer; returns
         the time nCS rose."""
-        start = now_ns()
-        ncs = self.dut.spi_ncs_o
-        while int(ncs.value) >> sensor & 1:
-            if now_ns() - start > limit_cycles * CLK_NS:
-                raise AssertionError(f"no transfer of sensor {sensor} within {limit_cycles} cycles")
-            await ncs.value_change
-        while not int(ncs.value) >> sensor & 1:
-            await ncs.value_change
-        return now_ns()
-
-    async def wait_bus_quiet(self, quiet_cycles=200, limit_cycles=4 * ODR_CYCLES):
-        def quiet():
-            return self.bus_idle() and now_ns() - self.last_transfer_end_ns() >= quiet_cycles * CLK_NS
-
-        await self.wait_for(quiet, "a quiet bus", limit_cycles, step=10)
+        await self.wait_ncs_level(
+            sensor, 0, limit_cycles, f"no transfer of sensor {sensor} within {limit_cycles} cycles"
+        )
+        return await self.wait_ncs_level(sensor, 1)
 
     # ---------------------------------------------------------------------------------------------
     # Streaming
     # ---------------------------------------------------------------------------------------------
-
-    async def start_stream(self, sensors, phase_range=(1, ODR_CYCLES)):
-        """Start 3200 Hz data-ready on each listed plant, each at its own phase past a clock edge."""
-        await self.off_edge()
-        for sensor in sensors:
-            phase = self.rng.randrange(*phase_range) * CLK_NS
-            self.stream_start[sensor] = now_ns() + phase
-            self.plants[sensor].start_data_ready(ODR_PERIOD_NS, phase_ns=phase, sample_source=self.sources[sensor])
-
-    def stop_stream(self, sensors=None):
-        for sensor in range(self.num_sensors) if sensors is None else sensors:
-            self.plants[sensor].stop_data_ready()
-            self.stream_start.pop(sensor, None)
-
-    def next_data_ready_ns(self, sensor):
-        start = self.stream_start.get(sensor)
-        if start is None:
-            return float("inf")
-        if now_ns() <= start:
-            return start
-        periods = int((now_ns() - start) // ODR_PERIOD_NS) + 1
-        return start + periods * ODR_PERIOD_NS
 
     async def stop_and_quiet(self):
         self.stop_stream()
@@ -329,22 +167,6 @@ class FaultBench:
     # ---------------------------------------------------------------------------------------------
     # Registers
     # ---------------------------------------------------------------------------------------------
-
-    @staticmethod
-    def sensor_reg(sensor, offset):
-        return SENSOR_BASE + SENSOR_STRIDE * sensor + offset
-
-    async def read_reg(self, addr):
-        response = await self.axil.read(addr, 4)
-        if response.resp != AxiResp.OKAY:
-            raise AssertionError(f"read of 0x{addr:03X} answered {response.resp!r}")
-        return int.from_bytes(response.data, "little")
-
-    async def write_reg(self, addr, value):
-        response = await self.axil.write(addr, int(value).to_bytes(4, "little"))
-        if response.resp != AxiResp.OKAY:
-            raise AssertionError(f"write of 0x{addr:03X} answered {response.resp!r}")
-        return now_ns()
 
     async def enable_irqs(self):
         await self.write_reg(REG_IRQ_ENABLE, IRQ_ALL)
@@ -455,15 +277,7 @@ class FaultBench:
 
     def finish(self, faulty, check_aborts=True):
         """Bus monitor, plants and scoreboard; returns (problems, timelines, expectation)."""
-        problems = []
-        try:
-            self.monitor.check()
-        except AssertionError as error:
-            problems.append(f"SPI bus monitor: {error}")
-        if check_aborts:
-            for plant in self.plants:
-                if plant.aborted:
-                    problems.append(f"sensor {plant.index}: {plant.aborted} aborted transfer(s)")
+        problems = self.bus_problems(check_aborts)
         mismatches, timelines, expectation = self.compare_epoch(faulty)
         problems += mismatches
         kept = sum(len(expectation.kept(sensor)) for sensor in expectation.beats)

@@ -6,41 +6,24 @@ here from the specification, the others with model.py; the bus monitor runs in e
 
 from __future__ import annotations
 
-import random
 from dataclasses import dataclass
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.simtime import get_sim_time
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
-from cocotb.utils import get_time_from_sim_steps
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamSink
+from cocotb.triggers import RisingEdge
 
 import fault_expect as fe
 import model
 import pkg_structs
-from plant import Adxl345Plant, IntLines, SdioBus
-from spi_monitor import SpiBusMonitor
+from top_bench import CLK_NS, NUM_SENSORS, ODR_CYCLES, ODR_PERIOD_NS, OFF_EDGE_NS, TopBench, now_ns
 
-CLK_NS = model.CLK_PERIOD_NS
-ODR_PERIOD_NS = 312_500  # 3200 Hz output data rate
-ODR_CYCLES = ODR_PERIOD_NS // CLK_NS
 WATCHDOG_CYCLES = 31_250  # configuration default
 POLL_PERIOD_DEFAULT = fe.POLL_PERIOD_DEFAULT
-# Pin changes the bench makes land this far after a rising clock edge, never on one.
-OFF_EDGE_NS = 7
-RESET_CYCLES = 10
-FIRST_EDGE_NS = CLK_NS // 2  # the clock starts low
-NUM_SENSORS = 4
 
 # Register map (specification section 10).
 REG_APPLY = 0x010
 REG_IRQ_STATUS = 0x020
 REG_IRQ_ENABLE = 0x024
 REG_MODE = 0x044
-SENSOR_BASE = 0x100
-SENSOR_STRIDE = 0x40
 SENS_POLL_PERIOD = 0x20
 SENS_STATUS = 0x24
 SENS_SAMPLES = 0x2C
@@ -73,22 +56,6 @@ def longest_wait_cycles(cfg: model.Config) -> int:
 QUIET_AROUND_APPLY_CYCLES = 300
 
 
-def now_ns() -> float:
-    return get_sim_time("ns")
-
-
-def healthy_source(rng):
-    """Six random data bytes per sample, never all 0xFF (that pattern means floating SDIO)."""
-
-    def next_sample():
-        while True:
-            values = [rng.randrange(256) for _ in range(6)]
-            if values != [0xFF] * 6:
-                return values
-
-    return next_sample
-
-
 def flag(fields, bit):
     return fields["flags"] >> bit & 1
 
@@ -96,20 +63,6 @@ def flag(fields, bit):
 def axes_of(regs):
     """The beat's X, Y, Z from the six data registers DATAX0..DATAZ1 (specification section 7)."""
     return [model.assemble_axis(regs[2 * axis], regs[2 * axis + 1]) for axis in range(3)]
-
-
-class RecordingIntLines(IntLines):
-    """IntLines that also keeps every level change per line, for the model."""
-
-    def __init__(self, handle, width):
-        self.changes = {index: [] for index in range(width)}
-        super().__init__(handle, width)
-
-    def set(self, index, level):
-        level = 1 if level else 0
-        if self.get(index) != level:
-            self.changes[index].append((now_ns(), level))
-        super().set(index, level)
 
 
 # -------------------------------------------------------------------------------------------------
@@ -397,74 +350,26 @@ class PollTimeline:
 # -------------------------------------------------------------------------------------------------
 
 
-class PollingBench:
+class PollingBench(TopBench):
     """The block, four plants, the bus monitor, the stream sink, the register master and the record."""
 
+    WAIT_STEP_CYCLES = 20
+    READ_END_STEP_CYCLES = 2
+
     def __init__(self, dut):
-        self.dut = dut
-        self.num_sensors = NUM_SENSORS
-        self.cfg = model.Config(num_sensors=NUM_SENSORS)
-        self.rng = random.Random(cocotb.RANDOM_SEED)
+        super().__init__(dut, NUM_SENSORS)
         self.errors: list[str] = []
         self.changes: dict[int, list[Change]] = {sensor: [] for sensor in range(NUM_SENSORS)}
-        self.snapshots = {sensor: {} for sensor in range(NUM_SENSORS)}
         self.irq_rises: list[float] = []
-        self.stream_start = {}
         self.shadow_mode = 0
         self.shadow_period = {sensor: POLL_PERIOD_DEFAULT for sensor in range(NUM_SENSORS)}
         self.active_mode = 0
         self.active_period = dict(self.shadow_period)
 
     async def start(self):
+        """The common start-up, then timebase_o checked and APPLY_DONE enabled."""
         dut = self.dut
-        # The first evaluation sees the clock low, rst_ni high and test mode on, so the internal
-        # reset is high whatever the synchronizer's random power-up value; rst_ni then falls
-        # before the first rising clock edge and the internal reset falls with it: every flop is
-        # reset by an asynchronous edge before any assertion samples it (the RAM wrapper's run
-        # from the first edge). Test mode goes off while rst_ni is low, the synchronizer being
-        # reset by then. Clock edges are at 10 + 20 k ns.
-        dut.clk_i.value = Immediate(0)
-        dut.rst_ni.value = Immediate(1)
-        dut.test_mode_i.value = Immediate(1)
-        Clock(dut.clk_i, CLK_NS, unit="ns").start(start_high=False)
-        await Timer(1, unit="ns")
-        dut.rst_ni.value = 0
-        await Timer(1, unit="ns")
-        dut.test_mode_i.value = 0
-        self.int_lines = RecordingIntLines(dut.int_i, self.num_sensors)
-        self.sdio = SdioBus(dut.spi_sdio_o, dut.spi_sdio_oe_o, dut.spi_sdio_i)
-        self.axil = AxiLiteMaster(
-            AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni, reset_active_level=False
-        )
-        # Let the asynchronous reset settle the outputs before anything watches them.
-        await Timer(CLK_NS, unit="ns")
-        self.sdio.start()
-        self.plants = [
-            Adxl345Plant(index, dut.spi_sclk_o, dut.spi_ncs_o, self.sdio, self.int_lines)
-            for index in range(self.num_sensors)
-        ]
-        for plant in self.plants:
-            plant.start()
-        self.monitor = SpiBusMonitor(
-            dut.spi_sclk_o,
-            dut.spi_ncs_o,
-            self.num_sensors,
-            dut.spi_sdio_o,
-            dut.spi_sdio_oe_o,
-            self.sdio,
-            clk_period_ns=CLK_NS,
-            sclk_div=self.cfg.sclk_div,
-            rst_n=dut.rst_ni,
-        )
-        self.monitor.start()
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk_i)
-        self.scoreboard = model.Scoreboard(self.num_sensors, log=dut._log)
-        self.sources = [healthy_source(random.Random(self.rng.random())) for _ in range(self.num_sensors)]
-        cocotb.start_soon(self._collect())
-        cocotb.start_soon(self._watch_ncs())
-        await Timer(FIRST_EDGE_NS + RESET_CYCLES * CLK_NS + OFF_EDGE_NS - now_ns(), unit="ns")
-        dut.rst_ni.value = 1
-        self.timebase = model.TimeBase(now_ns(), CLK_NS, FIRST_EDGE_NS)
+        await super().start()
         cocotb.start_soon(self._watch_irq())
         await self.cycles(20)
         await self.off_edge()
@@ -475,26 +380,9 @@ class PollingBench:
         # APPLY_DONE is the only interrupt enabled: irq_o marks the end of every apply.
         await self.write_reg(REG_IRQ_ENABLE, 1 << IRQ_APPLY_DONE)
 
-    async def _collect(self):
-        while True:
-            frame = await self.sink.recv()
-            self.scoreboard.receive_frame(frame, get_time_from_sim_steps(frame.sim_time_start, unit="ns"))
-
-    async def _watch_ncs(self):
-        """The plant's data registers at every nCS fall: what each read should return."""
-        previous = (1 << self.num_sensors) - 1
-        while True:
-            await self.dut.spi_ncs_o.value_change
-            value = self.dut.spi_ncs_o.value
-            if not value.is_resolvable:
-                continue
-            level = int(value)
-            fell = previous & ~level
-            for sensor in range(self.num_sensors):
-                if fell >> sensor & 1:
-                    regs = self.plants[sensor].regs[model.REG_DATAX0 : model.REG_DATAX0 + 6]
-                    self.snapshots[sensor][now_ns()] = list(regs)
-            previous = level
+    def before_release(self):
+        self.start_healthy_sources()
+        self.watch_ncs()
 
     async def _watch_irq(self):
         while True:
@@ -504,23 +392,6 @@ class PollingBench:
     # ---------------------------------------------------------------------------------------------
     # Time and waiting
     # ---------------------------------------------------------------------------------------------
-
-    async def cycles(self, count):
-        if count > 0:
-            await ClockCycles(self.dut.clk_i, count)
-
-    async def off_edge(self):
-        await RisingEdge(self.dut.clk_i)
-        await Timer(OFF_EDGE_NS, unit="ns")
-
-    async def wait_for(self, condition, what, limit_cycles, step=20):
-        """Wait until condition() holds, checked every `step` cycles; fail after limit_cycles."""
-        waited = 0
-        while not condition():
-            if waited >= limit_cycles:
-                raise AssertionError(f"{what}: not seen within {limit_cycles} cycles (at {now_ns():.0f} ns)")
-            await ClockCycles(self.dut.clk_i, step)
-            waited += step
 
     def data_reads(self, sensor, since=None):
         return [
@@ -532,38 +403,9 @@ class PollingBench:
     async def wait_reads(self, sensor, count, since, limit_cycles, what):
         await self.wait_for(lambda: len(self.data_reads(sensor, since)) >= count, what, limit_cycles)
 
-    async def wait_read_end(self, sensor, limit_cycles=3 * ODR_CYCLES):
-        """Wait for the end of this sensor's next DATA read; returns the transaction."""
-        count = len(self.data_reads(sensor))
-        await self.wait_for(
-            lambda: len(self.data_reads(sensor)) > count, f"a DATA read of sensor {sensor}", limit_cycles, step=2
-        )
-        return self.data_reads(sensor)[-1]
-
-    def bus_idle(self):
-        return not any(plant.selected for plant in self.plants)
-
-    def last_transfer_end_ns(self):
-        ends = [plant.transactions[-1]["end_ns"] for plant in self.plants if plant.transactions]
-        return max(ends) if ends else 0.0
-
-    async def wait_bus_quiet(self, quiet_cycles=200, limit_cycles=4 * ODR_CYCLES):
-        def quiet():
-            return self.bus_idle() and now_ns() - self.last_transfer_end_ns() >= quiet_cycles * CLK_NS
-
-        await self.wait_for(quiet, "a quiet bus", limit_cycles, step=10)
-
     # ---------------------------------------------------------------------------------------------
     # Streaming
     # ---------------------------------------------------------------------------------------------
-
-    async def start_stream(self, sensors, phase_range=(1, ODR_CYCLES)):
-        """Start 3200 Hz data-ready on each listed plant, each at its own phase past a clock edge."""
-        await self.off_edge()
-        for sensor in sensors:
-            phase = self.rng.randrange(*phase_range) * CLK_NS
-            self.stream_start[sensor] = now_ns() + phase
-            self.plants[sensor].start_data_ready(ODR_PERIOD_NS, phase_ns=phase, sample_source=self.sources[sensor])
 
     def restart_stream_at(self, sensor, rise_ns):
         """Restart a plant's 3200 Hz data-ready so that its next sample loads at rise_ns."""
@@ -572,39 +414,9 @@ class PollingBench:
             ODR_PERIOD_NS, phase_ns=rise_ns - now_ns(), sample_source=self.sources[sensor]
         )
 
-    def stop_stream(self):
-        for plant in self.plants:
-            plant.stop_data_ready()
-        self.stream_start.clear()
-
-    def next_data_ready_ns(self, sensor):
-        start = self.stream_start.get(sensor)
-        if start is None:
-            return float("inf")
-        if now_ns() <= start:
-            return start
-        periods = int((now_ns() - start) // ODR_PERIOD_NS) + 1
-        return start + periods * ODR_PERIOD_NS
-
     # ---------------------------------------------------------------------------------------------
     # Registers
     # ---------------------------------------------------------------------------------------------
-
-    @staticmethod
-    def sensor_reg(sensor, offset):
-        return SENSOR_BASE + SENSOR_STRIDE * sensor + offset
-
-    async def read_reg(self, addr):
-        response = await self.axil.read(addr, 4)
-        if response.resp != AxiResp.OKAY:
-            raise AssertionError(f"read of 0x{addr:03X} answered {response.resp!r}")
-        return int.from_bytes(response.data, "little")
-
-    async def write_reg(self, addr, value):
-        response = await self.axil.write(addr, int(value).to_bytes(4, "little"))
-        if response.resp != AxiResp.OKAY:
-            raise AssertionError(f"write of 0x{addr:03X} answered {response.resp!r}")
-        return now_ns()
 
     async def write_mode(self, mode):
         """Shadow MODE write, checked by read-back."""
@@ -781,13 +593,8 @@ class PollingBench:
         self.stop_stream()
         await self.wait_bus_quiet()
         end_ns = now_ns()
-        try:
-            self.monitor.check()
-        except AssertionError as error:
-            self.errors.append(f"SPI bus monitor: {error}")
+        self.errors += self.bus_problems()
         for plant in self.plants:
-            if plant.aborted:
-                self.errors.append(f"sensor {plant.index}: {plant.aborted} aborted transfer(s)")
             writes = [(addr, value) for addr, value, _ in plant.write_log]
             if writes != model.init_writes():
                 self.errors.append(f"sensor {plant.index}: writes {writes}, one init table gives {model.init_writes()}")

@@ -11,25 +11,15 @@ import random
 import zlib
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import RisingEdge, Timer
-from cocotb.utils import get_sim_time, get_time_from_sim_steps
-from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamSink
+from cocotb.triggers import Timer
 
 import csr_model
 import model
 import pkg_structs
 from csr_model import sensor_reg_addr
-from plant import Adxl345Plant, IntLines, SdioBus
-from spi_monitor import SpiBusMonitor
+from plant import Adxl345Plant
+from top_bench import CLK_NS, NUM_SENSORS, ODR_PERIOD_NS, TopBench, now_ns
 
-CLK_NS = model.CLK_PERIOD_NS
-NUM_SENSORS = 4
-ODR_PERIOD_NS = 312_500  # 3200 Hz
-CLOCK_START_NS = 10  # power-up sequence before the first clock edge
-OFF_EDGE_NS = 7  # pin changes made by the bench land this far after a rising edge
-RESET_CYCLES = 10
 # Data-ready phases a quarter period apart, so no two sensors want the bus together.
 PHASES_NS = [60_007 + sensor * (ODR_PERIOD_NS // NUM_SENSORS) for sensor in range(NUM_SENSORS)]
 # A sample read holds nCS low 684 cycles, 696 with the gap (specification section 4.2).
@@ -43,10 +33,6 @@ REG_DATA_FORMAT = model.REG_DATA_FORMAT
 
 DEFAULT_WORDS = list(csr_model.DEFAULT_TABLE)
 REGS = csr_model.register_map(csr_model.CsrConfig(num_sensors=NUM_SENSORS))
-
-
-def now_ns() -> float:
-    return get_sim_time("ns")
 
 
 def watchdog(periods: float) -> float:
@@ -77,106 +63,44 @@ def describe(transaction) -> str:
     return f"{kind} 0x{transaction.get('addr', -1):02X} [{data}] at {transaction.get('start_ns'):.0f} ns"
 
 
-class RecordingIntLines(IntLines):
-    """IntLines that keeps every level change of every line for the model."""
-
-    def __init__(self, handle, width):
-        self.changes = {index: [] for index in range(width)}
-        super().__init__(handle, width)
-
-    def set(self, index, level):
-        level = 1 if level else 0
-        if self.get(index) != level:
-            self.changes[index].append((now_ns(), level))
-        super().set(index, level)
-
-
-class TopBench:
+class RegisterBench(TopBench):
     """The block with four plants, the bus monitor, the stream scoreboard and the AXI4-Lite master."""
 
     def __init__(self, dut, seed_name: str):
-        self.dut = dut
+        super().__init__(dut, NUM_SENSORS)
         self.seed_name = seed_name
         self.rng = random.Random(zlib.crc32(seed_name.encode()))
-        self.cfg = model.Config(num_sensors=NUM_SENSORS)
-        self.tready_changes = []
         self.errors: list[str] = []
+        self._faults = {}
 
     async def start(self, faults=None):
-        dut = self.dut
-        # The flops reset on a falling rst_ni; the internal reset out of the synchronizer may
-        # start low from the random state with no edge to come, so test mode passes rst_ni
-        # straight through for the first few ns, before the first clock edge.
-        dut.clk_i.value = Immediate(0)
-        dut.rst_ni.value = Immediate(1)
-        dut.test_mode_i.value = Immediate(1)
-        dut.m_axis_tready.value = Immediate(1)
-        for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready",
-                     "araddr", "arprot", "arvalid", "rready"):
-            getattr(dut, f"s_axil_{name}").value = Immediate(0)
-        await Timer(CLOCK_START_NS / 2, unit="ns")
-        dut.rst_ni.value = 0
-        await Timer(CLOCK_START_NS / 4, unit="ns")
-        dut.test_mode_i.value = 0
-        await Timer(CLOCK_START_NS / 4, unit="ns")
-        # The clock's first rising edge is where it starts; the time base is counted from it.
-        first_edge_ns = now_ns()
-        Clock(dut.clk_i, CLK_NS, unit="ns").start()
-        self.int_lines = RecordingIntLines(dut.int_i, NUM_SENSORS)
-        self.sdio = SdioBus(dut.spi_sdio_o, dut.spi_sdio_oe_o, dut.spi_sdio_i)
-        self.sdio.start()
-        self.plants = [
-            Adxl345Plant(index, dut.spi_sclk_o, dut.spi_ncs_o, self.sdio, self.int_lines,
-                         seed=zlib.crc32(f"{self.seed_name}:{index}".encode()))
-            for index in range(NUM_SENSORS)
-        ]
-        for index, plant in enumerate(self.plants):
-            plant.fault_readback = dict((faults or {}).get(index, {}))
-            plant.start()
-        self.monitor = SpiBusMonitor(dut.spi_sclk_o, dut.spi_ncs_o, NUM_SENSORS, dut.spi_sdio_o,
-                                     dut.spi_sdio_oe_o, self.sdio, clk_period_ns=CLK_NS,
-                                     sclk_div=self.cfg.sclk_div, rst_n=dut.rst_ni)
-        self.monitor.start()
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk_i)
-        self.tready_initial = 1
-        cocotb.start_soon(self._record_tready())
-        self.scoreboard = model.Scoreboard(NUM_SENSORS, log=dut._log)
-        cocotb.start_soon(self._collect())
-        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni,
-                                  reset_active_level=False)
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk_i)
-        await Timer(OFF_EDGE_NS, unit="ns")
-        dut.rst_ni.value = 1
-        self.reset_release_ns = now_ns()
-        self.timebase = model.TimeBase(self.reset_release_ns, CLK_NS, first_edge_ns)
+        """The common start-up (faults: sensor -> the plant's fault_readback), then data-ready
+        on every plant at its phase of PHASES_NS."""
+        self._faults = faults or {}
+        await super().start()
         for plant, phase in zip(self.plants, PHASES_NS):
             plant.start_data_ready(ODR_PERIOD_NS, phase_ns=phase)
 
-    async def _record_tready(self):
-        while True:
-            await self.dut.m_axis_tready.value_change
-            self.tready_changes.append((now_ns(), int(self.dut.m_axis_tready.value)))
-
-    async def _collect(self):
-        while True:
-            frame = await self.sink.recv()
-            self.scoreboard.receive_frame(frame, get_time_from_sim_steps(frame.sim_time_start, unit="ns"))
+    def make_plant(self, index):
+        plant = Adxl345Plant(index, self.dut.spi_sclk_o, self.dut.spi_ncs_o, self.sdio, self.int_lines,
+                             seed=zlib.crc32(f"{self.seed_name}:{index}".encode()))
+        plant.fault_readback = dict(self._faults.get(index, {}))
+        return plant
 
     # ------------------------------------------------------------------------------------------
     # Time
     # ------------------------------------------------------------------------------------------
 
     async def cycles(self, count: int):
-        if count > 0:
-            await Timer(count * CLK_NS, unit="ns")
+        """A delay of `count` clock periods (the phase to the clock kept)."""
+        await self.delay(count)
 
     async def until_ns(self, time_ns: float):
         if time_ns > now_ns():
             await Timer(round(time_ns - now_ns()), unit="ns")
 
     def bus_busy(self) -> bool:
-        return any(plant.selected for plant in self.plants)
+        return not self.bus_idle()
 
     async def wait_until(self, condition, what: str, limit_cycles: int, poll_cycles: int = 5):
         for _ in range(limit_cycles // poll_cycles + 1):
@@ -222,15 +146,13 @@ class TopBench:
     async def read(self, addr: int) -> tuple[int, float, float]:
         """(value, issue time, completion time); the response must be OKAY."""
         start = now_ns()
-        result = await self.axil.read(addr, 4)
-        assert int(result.resp) == csr_model.RESP_OKAY, f"read 0x{addr:03X} answered {result.resp}"
-        return int.from_bytes(result.data, "little"), start, now_ns()
+        value = await self.read_reg(addr)
+        return value, start, now_ns()
 
     async def write(self, addr: int, value: int) -> tuple[float, float]:
+        """(issue time, completion time); the response must be OKAY."""
         start = now_ns()
-        result = await self.axil.write(addr, value.to_bytes(4, "little"))
-        assert int(result.resp) == csr_model.RESP_OKAY, f"write 0x{addr:03X} answered {result.resp}"
-        return start, now_ns()
+        return start, await self.write_reg(addr, value)
 
     async def check_reads(self, expect: dict):
         for addr, want in expect.items():
@@ -326,14 +248,7 @@ class TopBench:
         return model.Expectation(beats=beats, errors=errors, runs=runs_all, reads=reads_all)
 
     def finish(self, tables: dict, skips: dict | None = None) -> model.Expectation:
-        problems = list(self.errors)
-        try:
-            self.monitor.check()
-        except AssertionError as error:
-            problems.append(f"SPI bus monitor: {error}")
-        for plant in self.plants:
-            if plant.aborted:
-                problems.append(f"sensor {plant.index}: {plant.aborted} aborted transfer(s)")
+        problems = list(self.errors) + self.bus_problems()
         expectation = self.expectation(tables, skips)
         try:
             kept = self.scoreboard.check(expectation)
@@ -393,7 +308,7 @@ def check_others_untouched(bench, sensors, errors):
 @cocotb.test(timeout_time=watchdog(10), timeout_unit="us")
 async def range_change_while_streaming(dut):
     """ID, VERSION, CONFIG, TIMEBASE; one sensor's DATA_FORMAT changed by APPLY while four stream."""
-    bench = TopBench(dut, "top_range_change")
+    bench = RegisterBench(dut, "top_range_change")
     await bench.start()
     await bench.cycles(10)  # the internal reset leaves through its synchronizer
     # Identification and configuration registers (register model, reset values).
@@ -463,7 +378,7 @@ async def range_change_while_streaming(dut):
 @cocotb.test(timeout_time=watchdog(12), timeout_unit="us")
 async def disable_enable_and_reinit(dut):
     """ENABLE bit off + APPLY: no further transfer; on again: init and FIRST; REINIT of another."""
-    bench = TopBench(dut, "top_disable_reinit")
+    bench = RegisterBench(dut, "top_disable_reinit")
     await bench.start()
     await bench.wait_streaming()
     off, reinit = 1, 3
@@ -514,7 +429,7 @@ async def shadow_write_during_init_retry(dut):
     """A shadow write while a sensor retries its init changes nothing in that retry; the next
     APPLY then restarts the sensor with the written table."""
     sensor = 1
-    bench = TopBench(dut, "top_write_in_retry")
+    bench = RegisterBench(dut, "top_write_in_retry")
     await bench.start(faults={sensor: {REG_DATA_FORMAT: 1}})
     plant = bench.plants[sensor]
 
@@ -561,7 +476,7 @@ async def shadow_write_during_init_retry(dut):
 async def apply_during_transfer(dut):
     """APPLY written while a sensor's DATA read is on the bus: the read finishes and produces its
     frame, the apply happens in the gap after it and the next transfer is that sensor's init."""
-    bench = TopBench(dut, "top_apply_on_bus")
+    bench = RegisterBench(dut, "top_apply_on_bus")
     await bench.start()
     await bench.wait_streaming()
     sensor = 0

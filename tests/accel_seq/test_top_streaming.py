@@ -3,8 +3,8 @@ corner cases and backpressure, every beat checked against the transaction model.
 
 Each cocotb test drives the block's pins through plant models of the sensors, runs the SPI
 bus monitor, and compares the AXI4-Stream output with model.py at the end. The pytest
-functions at the bottom build the default top and the one- and eight-sensor wrapper tops
-and run one cocotb test per seed name.
+functions at the bottom build the default top and the wrapper top for one and for eight
+sensors, and run one cocotb test per seed name.
 """
 
 from __future__ import annotations
@@ -14,25 +14,14 @@ import resource
 from pathlib import Path
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge, Timer
-from cocotb.utils import get_sim_time, get_time_from_sim_steps
-from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
 import model
 import pkg_structs
-from plant import Adxl345Plant, IntLines, SdioBus
 from sigrok_spi import SpiTraceRecorder, decode_writes
-from spi_monitor import SpiBusMonitor
+from top_bench import CLK_NS, ODR_PERIOD_NS, OFF_EDGE_NS, TopBench, now_ns
 
-CLK_NS = model.CLK_PERIOD_NS
-ODR_PERIOD_NS = 312_500  # 3200 Hz output data rate
 ODR_PERIOD_CYCLES = ODR_PERIOD_NS // CLK_NS
-# Pin changes the bench makes itself land this far after a rising edge, never on one.
-OFF_EDGE_NS = 7
-RESET_CYCLES = 10
-CLOCK_START_NS = 10  # rising edges at 10 + 20 k ns
 
 # Latency targets of the specification, section 12 (the customer's figures).
 LIMIT_ONE_SENSOR = 760
@@ -44,128 +33,37 @@ FLAG_OVERRUN = pkg_structs.FLAG_OVERRUN
 FLAG_FIRST = pkg_structs.FLAG_FIRST
 
 
-def now_ns() -> float:
-    return get_sim_time("ns")
-
-
-def accepted_ns(frame) -> float:
-    """The clock edge at which the sink took a frame (tvalid and tready high)."""
-    return get_time_from_sim_steps(frame.sim_time_start, unit="ns")
-
-
 def has_flag(beat, bit) -> bool:
     return bool(beat.fields["flags"] >> bit & 1)
 
 
-class RecordingIntLines(IntLines):
-    """IntLines that also keeps every level change per line, for the model."""
-
-    def __init__(self, handle, width):
-        self.changes = {index: [] for index in range(width)}
-        super().__init__(handle, width)
-
-    def set(self, index, level):
-        level = 1 if level else 0
-        if self.get(index) != level:
-            self.changes[index].append((now_ns(), level))
-        super().set(index, level)
-
-
-class Bench:
+class Bench(TopBench):
     """The block with its sensors, bus monitor, stream sink and scoreboard."""
 
     def __init__(self, dut, num_sensors, trace_path=None, name="top"):
-        self.dut = dut
+        super().__init__(dut, num_sensors)
         self.name = name
         self.latency_lines = []
-        self.cfg = model.Config(num_sensors=num_sensors)
-        self.num_sensors = num_sensors
         self.trace_path = trace_path
-        self.rng = random.Random(cocotb.RANDOM_SEED)
-        self.timebase = None
-        self.tready_changes = []
-        self.tready_initial = 0
-
-    async def start(self):
-        dut = self.dut
-        # Power-up: the flops' asynchronous reset acts on a falling edge in simulation, and
-        # the internal reset may start low from the random initial state, with no edge to
-        # come. For the first few ns only, test mode passes rst_ni straight to the internal
-        # reset, so its fall reaches every flop before the first clock edge; test_mode_i is 0
-        # from then on.
-        # Written at once, before the first evaluation: a random clk_i of 1 would be a rising
-        # edge at time 0, meeting the random state with the internal reset released.
-        dut.clk_i.value = Immediate(0)
-        dut.rst_ni.value = Immediate(1)
-        dut.test_mode_i.value = Immediate(1)
-        for name in ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready"):
-            getattr(dut, f"s_axil_{name}").value = 0
-        for name in ("araddr", "arprot", "arvalid", "rready"):
-            getattr(dut, f"s_axil_{name}").value = 0
-        await Timer(CLOCK_START_NS / 2, unit="ns")
-        dut.rst_ni.value = 0
-        await Timer(CLOCK_START_NS / 4, unit="ns")
-        dut.test_mode_i.value = 0
-        await Timer(CLOCK_START_NS / 4, unit="ns")
-        Clock(dut.clk_i, CLK_NS, unit="ns", impl="gpi").start()
-        self.int_lines = RecordingIntLines(dut.int_i, self.num_sensors)
-        self.sdio = SdioBus(dut.spi_sdio_o, dut.spi_sdio_oe_o, dut.spi_sdio_i)
-        self.sdio.start()
-        self.plants = [
-            Adxl345Plant(index, dut.spi_sclk_o, dut.spi_ncs_o, self.sdio, self.int_lines)
-            for index in range(self.num_sensors)
-        ]
-        for plant in self.plants:
-            plant.start()
-        self.monitor = SpiBusMonitor(
-            dut.spi_sclk_o,
-            dut.spi_ncs_o,
-            self.num_sensors,
-            dut.spi_sdio_o,
-            dut.spi_sdio_oe_o,
-            self.sdio,
-            clk_period_ns=CLK_NS,
-            sclk_div=self.cfg.sclk_div,
-        )
-        self.monitor.start()
         self.recorder = None
+
+    def before_release(self):
         if self.trace_path is not None:
             self.recorder = SpiTraceRecorder(
                 self.trace_path,
-                dut.spi_sclk_o,
-                dut.spi_ncs_o,
+                self.dut.spi_sclk_o,
+                self.dut.spi_ncs_o,
                 self.num_sensors,
-                dut.spi_sdio_o,
-                dut.spi_sdio_oe_o,
+                self.dut.spi_sdio_o,
+                self.dut.spi_sdio_oe_o,
             )
             self.recorder.start()
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk_i)
-        self.tready_initial = int(dut.m_axis_tready.value)
-        cocotb.start_soon(self._record_tready())
-        self.scoreboard = model.Scoreboard(self.num_sensors, log=dut._log)
-        cocotb.start_soon(self.scoreboard.collect(self.sink, accepted_ns))
-        # Release rst_ni between edges so that the time base's zero is unambiguous.
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk_i)
-        await Timer(OFF_EDGE_NS, unit="ns")
-        dut.rst_ni.value = 1
-        self.reset_release_ns = now_ns()
-        self.timebase = model.TimeBase(self.reset_release_ns, CLK_NS, CLOCK_START_NS)
-
-    async def _record_tready(self):
-        while True:
-            await self.dut.m_axis_tready.value_change
-            self.tready_changes.append((now_ns(), int(self.dut.m_axis_tready.value)))
 
     # ---------------------------------------------------------------------------------------------
 
-    async def off_edge(self):
-        """Wait for the next rising edge and a few ns more."""
-        await RisingEdge(self.dut.clk_i)
-        await Timer(OFF_EDGE_NS, unit="ns")
-
     async def cycles(self, count):
-        await Timer(count * CLK_NS, unit="ns")
+        """A delay of `count` clock periods (the phase to the clock kept)."""
+        await self.delay(count)
 
     def init_done(self, sensor):
         init_count = len(model.expected_init_transactions())
@@ -174,13 +72,6 @@ class Bench:
     async def wait_init(self, poll_cycles=50):
         while not all(self.init_done(sensor) for sensor in range(self.num_sensors)):
             await self.cycles(poll_cycles)
-
-    def bus_idle(self):
-        return not any(plant.selected for plant in self.plants)
-
-    def last_transfer_end_ns(self):
-        ends = [plant.transactions[-1]["end_ns"] for plant in self.plants if plant.transactions]
-        return max(ends) if ends else 0.0
 
     async def wait_bus_quiet(self, quiet_cycles=40, poll_cycles=5):
         """Wait until no nCS is low and none rose within quiet_cycles."""
@@ -210,14 +101,7 @@ class Bench:
 
     def finish(self, check_watchdog=True):
         """Bus monitor, plant and scoreboard checks; returns the model's expectation."""
-        problems = []
-        try:
-            self.monitor.check()
-        except AssertionError as error:
-            problems.append(f"SPI bus monitor: {error}")
-        for plant in self.plants:
-            if plant.aborted:
-                problems.append(f"sensor {plant.index}: {plant.aborted} aborted transfer(s)")
+        problems = self.bus_problems()
         expectation = self.expectation(check_watchdog)
         try:
             self.scoreboard.check(expectation)
@@ -600,16 +484,12 @@ async def int_pulse(bench, sensor, cycles_high):
 
 async def wait_ncs_fall(bench, sensor):
     """Wait until nCS of sensor is low (a transfer of it has started)."""
-    while (int(bench.dut.spi_ncs_o.value) >> sensor) & 1:
-        await bench.dut.spi_ncs_o.value_change
-    return now_ns()
+    return await bench.wait_ncs_level(sensor, 0)
 
 
 async def wait_ncs_rise(bench, sensor):
     """Wait for nCS of sensor to rise (the end of its transfer in progress)."""
-    while not (int(bench.dut.spi_ncs_o.value) >> sensor) & 1:
-        await bench.dut.spi_ncs_o.value_change
-    return now_ns()
+    return await bench.wait_ncs_level(sensor, 1)
 
 
 @cocotb.test(timeout_time=60_000 * CLK_NS, timeout_unit="ns")
@@ -864,7 +744,7 @@ WRAPPERS = Path(__file__).resolve().parent / "wrappers"
 PROCESS_MEMORY_LIMIT = 8 << 30
 
 
-def _run(testcase, toplevel="ivory_accel_seq", build="top_default", extra=()):
+def _run(testcase, toplevel="ivory_accel_seq", build="top_default", extra=(), parameters=None):
     import simrun
 
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
@@ -874,7 +754,13 @@ def _run(testcase, toplevel="ivory_accel_seq", build="top_default", extra=()):
     resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
     try:
         simrun.run(
-            toplevel, "test_top_streaming", build, testcase, extra_sources=extra, testcase=testcase
+            toplevel,
+            "test_top_streaming",
+            build,
+            testcase,
+            extra_sources=extra,
+            parameters=parameters,
+            testcase=testcase,
         )
     finally:
         resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
@@ -893,7 +779,7 @@ def test_latency():
 
 
 def test_latency_eight():
-    _run("latency_eight", "tb_accel_seq_n8", "top_n8", (WRAPPERS / "tb_accel_seq_n8.sv",))
+    _run("latency_eight", "tb_accel_seq_cfg", "top_n8", (WRAPPERS / "tb_accel_seq_cfg.sv",), {"NUM_SENSORS": 8})
 
 
 def test_same_cycle_ints():
@@ -913,7 +799,7 @@ def test_random_int_pulses():
 
 
 def test_one_sensor_streaming():
-    _run("one_sensor_streaming", "tb_accel_seq_n1", "top_n1", (WRAPPERS / "tb_accel_seq_n1.sv",))
+    _run("one_sensor_streaming", "tb_accel_seq_cfg", "top_n1", (WRAPPERS / "tb_accel_seq_cfg.sv",), {"NUM_SENSORS": 1})
 
 
 def test_backpressure():

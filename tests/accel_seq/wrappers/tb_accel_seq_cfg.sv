@@ -1,9 +1,9 @@
-// Test top: the sequencer built for one sensor, every other configuration field at its default.
-// Same flat ports as ivory_accel_seq; the nCS and data-ready vectors are NumSensors wide.
-module tb_accel_seq_n1
+// Test top: the sequencer built for NUM_SENSORS sensors, every other configuration field at its
+// default. Same flat ports as ivory_accel_seq; the nCS and data-ready vectors are NUM_SENSORS wide.
+module tb_accel_seq_cfg
   import ivory_accel_pkg::*;
 #(
-    localparam int unsigned NumSensors = 1
+    parameter int unsigned NUM_SENSORS = AccelCfgDefault.num_sensors
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -32,17 +32,17 @@ module tb_accel_seq_n1
     input  logic                   m_axis_tready,
     output logic                   m_axis_tlast,
     output logic                   spi_sclk_o,
-    output logic [ NumSensors-1:0] spi_ncs_o,
+    output logic [NUM_SENSORS-1:0] spi_ncs_o,
     output logic                   spi_sdio_o,
     output logic                   spi_sdio_oe_o,
     input  logic                   spi_sdio_i,
-    input  logic [ NumSensors-1:0] int_i,
+    input  logic [NUM_SENSORS-1:0] int_i,
     output logic                   irq_o,
     output logic [      TimeW-1:0] timebase_o
 );
 
   localparam accel_cfg_t Cfg = '{
-      num_sensors: NumSensors,
+      num_sensors: NUM_SENSORS,
       sclk_div: AccelCfgDefault.sclk_div,
       glitch_cycles: AccelCfgDefault.glitch_cycles,
       watchdog_cycles: AccelCfgDefault.watchdog_cycles,

@@ -1,10 +1,22 @@
-// Test top of the register block at the default configuration: the AXI4-Lite request and
-// response as the top level's flat s_axil_* ports, the struct array ports as flat vectors
-// (sensor 0 least significant), and the configuration figures the test models.
-module tb_csr
+// Test top of the register block, each configuration field a parameter (the package default
+// unless set per build): the AXI4-Lite request and response as the top level's flat s_axil_*
+// ports, the struct array ports as flat vectors (sensor 0 least significant), and the
+// configuration figures the test models.
+module tb_csr_cfg
   import ivory_accel_pkg::*;
 #(
-    localparam accel_cfg_t Cfg = AccelCfgDefault,
+    parameter int unsigned NUM_SENSORS = AccelCfgDefault.num_sensors,
+    parameter int unsigned SCLK_DIV = AccelCfgDefault.sclk_div,
+    parameter int unsigned GLITCH_CYCLES = AccelCfgDefault.glitch_cycles,
+    parameter int unsigned WATCHDOG_CYCLES = AccelCfgDefault.watchdog_cycles,
+    parameter int unsigned FIFO_DEPTH = AccelCfgDefault.fifo_depth,
+    localparam accel_cfg_t Cfg = '{
+        num_sensors: NUM_SENSORS,
+        sclk_div: SCLK_DIV,
+        glitch_cycles: GLITCH_CYCLES,
+        watchdog_cycles: WATCHDOG_CYCLES,
+        fifo_depth: FIFO_DEPTH
+    },
     localparam int unsigned NumSensors = Cfg.num_sensors,
     localparam int unsigned CfgW = $bits(sensor_cfg_t),
     localparam int unsigned StatusW = $bits(sensor_status_t),

@@ -32,7 +32,7 @@ and Debian packages and runs the test command:
 
     make lint elab test
 
-pytest-xdist, not named by the customer, runs the test files in parallel.
+pytest-xdist runs the test files in parallel, one worker per core.
 
 | target | what it runs |
 | --- | --- |
@@ -95,7 +95,7 @@ much; that case is not measured.
 | `coverage`, `formal`, `mutants` targets not built | they come once every unit runs at the top level, which it now does |
 | `make pnr` not run; no gate-level simulation | the flow settings and constraints are written and parse in the flow; no layout was attempted |
 | latency with a maintenance access in flight not measured | the single-sensor figure is measured with an idle bus only |
-| assertions can see the random power-up state at the first clock edge | the top-level benches write `clk_i` low and pull `rst_ni` low at time 0, before the clock starts (most also hold `test_mode_i` high for a few ns so the internal reset falls at once); a bench that starts the clock first can trip reset-gated assertions, e.g. in `ivory_timebase`, on some seeds |
+| assertions can see the random power-up state at the first clock edge | the top-level benches (`top_bench.py`) write `clk_i` low at time 0, pull `rst_ni` low at 1 ns with `test_mode_i` held high until 2 ns so the internal reset falls at once, all before the first clock edge; a bench that starts the clock first can trip reset-gated assertions, e.g. in `ivory_timebase`, on some seeds |
 | top-level pin changes land a fixed 7 ns after a clock edge | the one-cycle uncertainty of an asynchronous INT edge is exercised only in the qualifier unit test |
 | the time base's 2^32 wrap is not simulated | it would take 86 s of simulated time; only the stamp's wrap near zero is covered |
 | the scheduler unit test drives a stand-in engine | the real engine is covered at the top level |
