@@ -552,6 +552,35 @@ module ivory_sensor_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == SensFailed |-> attempts_q == AttemptLimit)
   else $error("FAILED before the last retry");
+
+  // Init responses counted at the ports since the last restart: FAILED comes right after a
+  // response, with the failed event, and only after the first attempt and InitRetries retries
+  // have each had at least a write and its readback answered.
+  localparam logic [7:0] MinResponsesBeforeFail = 8'(2 * (InitRetries + 1) - 1);
+  logic [7:0] init_responses_q;
+  logic [7:0] init_responses_past_q;
+  logic       done_past_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_responses_q      <= '0;
+      init_responses_past_q <= '0;
+      done_past_q           <= 1'b0;
+    end else begin
+      init_responses_past_q <= init_responses_q;
+      done_past_q           <= done_i;
+      if (restart_i) begin
+        init_responses_q <= '0;
+      end else if (done_i && state_q == SensInit && init_responses_q != '1) begin
+        init_responses_q <= init_responses_q + 8'd1;
+      end
+    end
+  end
+
+  failed_at_a_response_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != SensFailed ##1 state_q == SensFailed |->
+      done_past_q && event_o.failed && init_responses_past_q >= MinResponsesBeforeFail)
+  else $error("FAILED entered without a final readback response");
 `endif
 
 endmodule
