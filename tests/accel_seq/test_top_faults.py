@@ -111,6 +111,20 @@ class FaultBench(TopBench):
         await super().start()
         self.epochs.append(Epoch(self.reset_release_ns, "power-on"))
 
+    async def start_with_faulty_streaming(self) -> int:
+        """Start-up of a single-fault test: interrupts enabled, one sensor drawn at random as
+        the faulty one, every sensor streaming, and two reads of the faulty one finished."""
+        await self.start()
+        await self.enable_irqs()
+        faulty = self.rng.randrange(NUM_SENSORS)
+        self.dut._log.info("faulty sensor %d", faulty)
+        await self.start_stream(range(NUM_SENSORS))
+        await self.wait_for(
+            lambda: len(self.data_reads(faulty)) >= 2, "two reads of the faulty sensor", 4 * ODR_CYCLES
+        )
+        await self.wait_read_end(faulty)
+        return faulty
+
     def before_release(self):
         self.start_healthy_sources()
         self.watch_ncs()
@@ -502,14 +516,8 @@ async def no_data_ready_stale(dut):
     """One plant's data-ready stops for over WATCHDOG_CYCLES: STALE, IRQ, one watchdog event,
     init again, FIRST on the next frame, sequence number continued; the others stream on."""
     bench = FaultBench(dut)
-    await bench.start()
-    await bench.enable_irqs()
-    faulty = bench.rng.randrange(NUM_SENSORS)
+    faulty = await bench.start_with_faulty_streaming()
     plant = bench.plants[faulty]
-    dut._log.info("faulty sensor %d", faulty)
-    await bench.start_stream(range(NUM_SENSORS))
-    await bench.wait_for(lambda: len(bench.data_reads(faulty)) >= 2, "two reads of the faulty sensor", 4 * ODR_CYCLES)
-    await bench.wait_read_end(faulty)
     plant.stop_data_ready()
     stop_ns = now_ns()
     errors = await bench.check_registers("data-ready stopped")
@@ -569,14 +577,8 @@ async def stuck_int_polling(dut):
     """INT stays high after a read: STUCK, IRQ, POLL with POLLED frames every POLL_PERIOD
     carrying the plant's registers; INT low again: RUN and interrupt-driven frames."""
     bench = FaultBench(dut)
-    await bench.start()
-    await bench.enable_irqs()
-    faulty = bench.rng.randrange(NUM_SENSORS)
+    faulty = await bench.start_with_faulty_streaming()
     plant = bench.plants[faulty]
-    dut._log.info("faulty sensor %d", faulty)
-    await bench.start_stream(range(NUM_SENSORS))
-    await bench.wait_for(lambda: len(bench.data_reads(faulty)) >= 2, "two reads of the faulty sensor", 4 * ODR_CYCLES)
-    await bench.wait_read_end(faulty)
     plant.fault_stuck_int = True
     stuck_ns = now_ns()
     polls = 4
@@ -768,14 +770,8 @@ async def floating_sdio_suspect(dut):
     """SDIO floats after init: frames forwarded with SUSPECT and every axis 0xFFFF; sticky
     SUSPECT and IRQ; normal frames again once the sensor drives."""
     bench = FaultBench(dut)
-    await bench.start()
-    await bench.enable_irqs()
-    faulty = bench.rng.randrange(NUM_SENSORS)
+    faulty = await bench.start_with_faulty_streaming()
     plant = bench.plants[faulty]
-    dut._log.info("faulty sensor %d", faulty)
-    await bench.start_stream(range(NUM_SENSORS))
-    await bench.wait_for(lambda: len(bench.data_reads(faulty)) >= 2, "two reads of the faulty sensor", 4 * ODR_CYCLES)
-    await bench.wait_read_end(faulty)
     plant.fault_float = True
     float_ns = now_ns()
     await bench.wait_for(lambda: len(bench.data_reads(faulty, since=float_ns)) >= 3, "three reads while SDIO floats",
