@@ -1,8 +1,13 @@
-"""Build and run cocotb tests of the accel_seq block on Verilator.
+"""Build and run cocotb tests of the ivory-accel blocks on Verilator.
 
-Every test file calls run() from its pytest function. The design comes from the file
-list rtl/accel_seq/accel_seq.f; the simulation starts from a random initial state with
-assertions on, and one readable seed name fixes both Verilator's and Python's random.
+Every test file calls run() from its pytest function. The design comes from a block's file
+list (rtl/accel_seq/accel_seq.f unless the caller names another); the simulation starts
+from a random initial state with assertions on, and one readable seed name fixes both
+Verilator's and Python's random.
+
+Two environment variables let a caller run the unchanged tests against another copy of the
+design: IVORY_RTL_DIR names a folder that stands in for rtl/ (every design source under
+rtl/ is read from there instead), and IVORY_SIM_BUILD_ROOT moves the build folders.
 """
 
 from __future__ import annotations
@@ -20,9 +25,10 @@ from xml.etree import ElementTree
 from cocotb_tools.runner import get_runner
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
-FILE_LIST = REPO_ROOT / "rtl" / "accel_seq" / "accel_seq.f"
+RTL_ROOT = REPO_ROOT / "rtl"
+FILE_LIST = RTL_ROOT / "accel_seq" / "accel_seq.f"
 SIM_BUILD_ROOT = REPO_ROOT / "build" / "sim"
-TESTS_DIR = Path(__file__).resolve().parent
+TESTS_DIR = REPO_ROOT / "tests" / "accel_seq"
 TIMESCALE = ("1ns", "1ps")
 
 # Assertions on, every variable and every X assignment random (the run seeds them):
@@ -87,6 +93,38 @@ def seed_number(seed_name: str) -> int:
     return (zlib.crc32(seed_name.encode()) & 0x7FFFFFFF) or 1
 
 
+def rtl_override() -> Path | None:
+    """Return the folder named by IVORY_RTL_DIR, or None when the variable is unset."""
+    value = os.environ.get("IVORY_RTL_DIR", "").strip()
+    if not value:
+        return None
+    folder = Path(value).resolve()
+    if not folder.is_dir():
+        raise FileNotFoundError(f"IVORY_RTL_DIR {value} is not a folder")
+    return folder
+
+
+def sim_build_root() -> Path:
+    """Return the folder that holds the build folders (IVORY_SIM_BUILD_ROOT or build/sim)."""
+    value = os.environ.get("IVORY_SIM_BUILD_ROOT", "").strip()
+    return Path(value).resolve() if value else SIM_BUILD_ROOT
+
+
+def _relocate(source: Path) -> Path:
+    """Map a design source under rtl/ into the IVORY_RTL_DIR copy, when one is named."""
+    override = rtl_override()
+    if override is None:
+        return source
+    try:
+        relative = source.resolve().relative_to(RTL_ROOT)
+    except ValueError:
+        return source
+    moved = override / relative
+    if not moved.is_file():
+        raise FileNotFoundError(f"source {source} has no copy {moved} under IVORY_RTL_DIR")
+    return moved
+
+
 def _resolve(path: str | os.PathLike) -> Path:
     candidate = Path(path)
     if not candidate.is_absolute():
@@ -94,7 +132,7 @@ def _resolve(path: str | os.PathLike) -> Path:
     candidate = candidate.resolve()
     if not candidate.is_file():
         raise FileNotFoundError(f"source {path} ({candidate}) does not exist")
-    return candidate
+    return _relocate(candidate)
 
 
 def _check_compiler_flags() -> None:
@@ -137,6 +175,8 @@ def run(
     testcase: str | list[str] | None = None,
     plusargs: Iterable[str] = (),
     sources: Iterable[str | os.PathLike] | None = None,
+    file_list: str | os.PathLike = FILE_LIST,
+    tests_dir: str | os.PathLike = TESTS_DIR,
 ) -> Path:
     """Build `toplevel` in build/sim/<build_name> and run the cocotb tests of `test_module`.
 
@@ -150,7 +190,7 @@ def run(
     _check_compiler_flags()
 
     if sources is None:
-        design = read_file_list(FILE_LIST)
+        design = [_relocate(source) for source in read_file_list(_resolve(file_list))]
     else:
         design = [_resolve(source) for source in sources]
     design += [_resolve(source) for source in extra_sources]
@@ -160,10 +200,11 @@ def run(
 
     # Same reading of WAVES as the cocotb runner's, which also acts on it.
     waves = os.environ.get("WAVES", "").strip().lower() in TRUE_WORDS
-    build_dir = SIM_BUILD_ROOT / build_name
+    build_dir = sim_build_root() / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
-    if str(TESTS_DIR) not in sys.path:
-        sys.path.insert(0, str(TESTS_DIR))
+    tests_folder = str(Path(tests_dir).resolve())
+    if tests_folder not in sys.path:
+        sys.path.insert(0, tests_folder)
 
     # One build folder serves one run at a time; a second user of the same name fails
     # instead of overwriting the model under a running simulation.
