@@ -5,8 +5,13 @@ t_RC (RST to first rising CLK), t_CRH (last rising CLK to RST low), t_RI (RST lo
 transfers; the EEPROM write time after a write command, note 7), t_CL and t_CH, f_CLK, t_DC and
 t_CDH of the master's bits at the rising edge. Contention: the master must have released DQ
 before the falling edge at which the part may start to drive a read bit, and must not drive
-again until t_RDZ after RST falls. CLK stays still while RST is low (it is the stand-alone
+again until t_RDZ after RST falls. CLK stays high while RST is low (it is the stand-alone
 convert input then). A transfer cut by the block's reset is checked only for the release.
+
+With half_cycles (H) given, the exact figures of the block specification, section 4.2, are
+checked too: every CLK phase H cycles, the first falling edge H after RST rises, RST low H
+after the last rising edge, the read turnaround DqReleaseCycles after R_7, a gap of at least
+2H, and (boot_wait_ns) no transfer sooner than eeprom_wait_cycles after reset is released.
 """
 
 from __future__ import annotations
@@ -51,6 +56,8 @@ class BusTransfer:
         self.end_ns = None
         self.clk_at_start = clk_level
         self.rising_ns: list[float] = []
+        self.line_bits: list[int | None] = []  # DQ pin at every rising CLK edge
+        self.oe_fall_ns = None
         self.falling_ns: list[float] = []
         self.master_bits: list[int | None] = []
         self.command = None
@@ -72,6 +79,14 @@ class BusTransfer:
         return sum((bit or 0) << i for i, bit in enumerate(bits))
 
     @property
+    def read_value(self):
+        """The data bits on the DQ pin at the rising edges, as the master received them."""
+        if self.command not in READ_BITS:
+            return None
+        bits = self.line_bits[8 : 8 + READ_BITS[self.command]]
+        return sum((bit or 0) << i for i, bit in enumerate(bits))
+
+    @property
     def write_value(self):
         if self.command not in WRITE_BITS:
             return None
@@ -89,7 +104,21 @@ class Temp3wBusMonitor:
     after a write command. line: the DqLine, whose recorded contention is reported too.
     """
 
-    def __init__(self, rst, clk, dq_o, dq_oe, line, reset_n=None, eeprom_write_ns=T_WR_NS, name="t3w"):
+    def __init__(
+        self,
+        rst,
+        clk,
+        dq_o,
+        dq_oe,
+        line,
+        reset_n=None,
+        eeprom_write_ns=T_WR_NS,
+        half_cycles=None,
+        clk_ns=20,
+        release_cycles=4,
+        boot_wait_ns=None,
+        name="t3w",
+    ):
         self.rst = rst
         self.clk = clk
         self.dq_o = dq_o
@@ -97,6 +126,10 @@ class Temp3wBusMonitor:
         self.line = line
         self.reset_n = reset_n
         self.eeprom_write_ns = eeprom_write_ns
+        self.half_ns = None if half_cycles is None else half_cycles * clk_ns
+        self.release_ns = release_cycles * clk_ns
+        self.boot_wait_ns = boot_wait_ns
+        self._reset_release_ns = None
         self.name = name
         self.errors: list[str] = []
         self.transfers: list[BusTransfer] = []
@@ -148,6 +181,7 @@ class Temp3wBusMonitor:
             rst=read_bit(self.rst),
             clk=read_bit(self.clk),
             dq=read_bit(self.dq_o),
+            dqi=read_bit(self.line.dq_i),
             oe=read_bit(self.dq_oe),
             reset=1 if self.reset_n is None else read_bit(self.reset_n),
         )
@@ -170,11 +204,16 @@ class Temp3wBusMonitor:
         if in_reset:
             if self._current is not None:
                 self._current.cut_by_reset = True
-            if not self._reset_reported and (new["rst"] != 0 or new["oe"] != 0):
+            if not self._reset_reported and (new["rst"] != 0 or new["oe"] != 0 or new["clk"] != 1):
                 self._reset_reported = True
-                self.error(f"in reset: RST={new['rst']} DQ enable={new['oe']} (expected both low at once)")
+                self.error(
+                    f"in reset: RST={new['rst']} CLK={new['clk']} DQ enable={new['oe']}"
+                    " (expected RST low, CLK high, DQ released at once)"
+                )
         else:
             self._reset_reported = False
+            if prev["reset"] == 0 and new["reset"] == 1:
+                self._reset_release_ns = now
             if new["reset"] == 1:
                 self._ever_out_of_reset = True
         if self._ever_out_of_reset:
@@ -203,7 +242,7 @@ class Temp3wBusMonitor:
         elif clk_edge and not in_reset:
             if new["rst"] == 1 and self._current is not None:
                 if new["clk"] == 1:
-                    self._rising(prev, now)
+                    self._rising(prev, now, new["dqi"])
                 else:
                     self._falling(new, now)
             elif new["rst"] == 0:
@@ -222,6 +261,16 @@ class Temp3wBusMonitor:
                     f"RST high {gap:.0f} ns after an EEPROM write command; the data sheet asks"
                     f" for {self.eeprom_write_ns:.0f} ns (t_RI note 7)"
                 )
+        if not in_reset and self._reset_release_ns is not None and self.boot_wait_ns is not None:
+            waited = now - self._reset_release_ns
+            if waited < self.boot_wait_ns - EPSILON_NS:
+                self.error(f"first transfer {waited:.0f} ns after reset, before the boot wait of {self.boot_wait_ns} ns")
+            self._reset_release_ns = None
+        if not in_reset and self.half_ns is not None:
+            if new["clk"] != 1:
+                self.error("CLK not high when RST rises")
+            if self._last_end_ns is not None and now - self._last_end_ns < 2 * self.half_ns - EPSILON_NS:
+                self.error(f"gap {now - self._last_end_ns:.0f} ns < 2H")
         self._current = BusTransfer(now, new["clk"])
         self._current.cut_by_reset = in_reset
         self.transfers.append(self._current)
@@ -247,6 +296,8 @@ class Temp3wBusMonitor:
             hold = now - transfer.rising_ns[-1]
             if hold < T_CRH_NS - EPSILON_NS:
                 self.error(f"t_CRH {hold:.0f} ns < {T_CRH_NS} ns")
+            if self.half_ns is not None and abs(hold - self.half_ns) > EPSILON_NS:
+                self.error(f"RST fell {hold:.0f} ns after the last rising edge, H is {self.half_ns} ns")
         if transfer.command is None:
             self.error(f"transfer of {transfer.bits} CLK cycles ended before the command byte")
             return
@@ -257,11 +308,16 @@ class Temp3wBusMonitor:
             )
         self._last_end_eeprom = transfer.command in EEPROM_COMMANDS and transfer.bits >= expected
 
-    def _rising(self, prev, now):
+    def _rising(self, prev, now, line_level):
+        # line_level: DQ as it is at the edge (the part never changes DQ on a clock edge, so it is
+        # the level just before the edge, which the master's synchronizer captures).
         transfer = self._current
         if transfer.cut_by_reset:
             transfer.rising_ns.append(now)
+            transfer.line_bits.append(line_level)
             transfer.master_bits.append(prev["dq"] if prev["oe"] == 1 else None)
+            if transfer.bits == 8:
+                transfer.command = transfer.value(0, 8)
             return
         if not transfer.rising_ns:
             setup = now - transfer.start_ns
@@ -275,8 +331,13 @@ class Temp3wBusMonitor:
             low = now - transfer.falling_ns[-1]
             if low < T_CL_NS - EPSILON_NS:
                 self.error(f"t_CL {low:.0f} ns < {T_CL_NS} ns")
+        if self.half_ns is not None and transfer.falling_ns:
+            low = now - transfer.falling_ns[-1]
+            if abs(low - self.half_ns) > EPSILON_NS:
+                self.error(f"CLK low {low:.0f} ns, H is {self.half_ns} ns")
         index = transfer.bits
         transfer.rising_ns.append(now)
+        transfer.line_bits.append(line_level)
         if transfer.master_drives_bit(index):
             if prev["oe"] != 1:
                 self.error(f"bit {index}: the master does not drive DQ at the rising CLK edge")
@@ -304,6 +365,12 @@ class Temp3wBusMonitor:
             high = now - transfer.rising_ns[-1]
             if high < T_CH_NS - EPSILON_NS:
                 self.error(f"t_CH {high:.0f} ns < {T_CH_NS} ns")
+            if self.half_ns is not None and abs(high - self.half_ns) > EPSILON_NS:
+                self.error(f"CLK high {high:.0f} ns, H is {self.half_ns} ns")
+        elif self.half_ns is not None and not transfer.falling_ns:
+            lead = now - transfer.start_ns
+            if abs(lead - self.half_ns) > EPSILON_NS:
+                self.error(f"first CLK fall {lead:.0f} ns after RST rose, H is {self.half_ns} ns")
         transfer.falling_ns.append(now)
         index = transfer.bits - 8  # read bit this edge starts, if any
         if transfer.command in READ_BITS and 0 <= index < READ_BITS[transfer.command]:
@@ -321,6 +388,18 @@ class Temp3wBusMonitor:
         if in_reset:
             return
         transfer = self._current
+        if transfer is not None and prev["oe"] == 1 and new["oe"] == 0 and transfer.oe_fall_ns is None:
+            transfer.oe_fall_ns = now
+            if (
+                self.half_ns is not None
+                and transfer.command in READ_BITS
+                and transfer.bits == 8
+                and abs(now - transfer.rising_ns[-1] - self.release_ns) > EPSILON_NS
+            ):
+                self.error(
+                    f"read turnaround: DQ released {now - transfer.rising_ns[-1]:.0f} ns after R_7,"
+                    f" the specification gives {self.release_ns} ns"
+                )
         if transfer is not None and transfer.last_master_rise_ns is not None and not transfer.cut_by_reset:
             hold = now - transfer.last_master_rise_ns
             if hold < T_CDH_NS - EPSILON_NS:
