@@ -176,7 +176,7 @@ class Temp3wBench:
     async def reset(self, hold_cycles=3):
         """Assert rst_ni between edges for hold_cycles cycles, then release it between edges."""
         phase = (now_ns() - self.first_edge_ns) % CLK_NS
-        await Timer(CLK_NS - phase + OFF_EDGE_NS if phase > OFF_EDGE_NS else OFF_EDGE_NS - phase, unit="ns")
+        await Timer((OFF_EDGE_NS - phase) % CLK_NS or CLK_NS, unit="ns")
         self.dut.rst_ni.value = 0
         start = now_ns()
         await Timer(hold_cycles * CLK_NS, unit="ns")
@@ -212,11 +212,14 @@ class Temp3wBench:
 
         async def drive():
             while True:
-                level = 1 if rng.random() < duty else 0
-                self.dut.m_axis_tready.value = level
+                self.hold_tready(rng.random() >= duty)
                 await ClockCycles(self.dut.clk_i, rng.randint(1, max_run))
 
         return cocotb.start_soon(drive())
+
+    def hold_tready(self, low):
+        """tready low (the sink pauses) or high."""
+        self.sink.pause = bool(low)
 
     async def wait_for(self, condition, timeout_cycles, step_cycles=50, what="condition"):
         waited = 0

@@ -589,7 +589,8 @@ def predict(cfg: Cfg, transfers, resets, timebase, first_edge_ns, applies=(), re
         end_ns = reset_list[index + 1][0] if index + 1 < len(reset_list) else float("inf")
         epoch_transfers = [t for t in transfers if release_ns <= t.start_ns < end_ns]
         # A transfer cut by reset counts only if its response was taken (R_(n-1) + 2 ended).
-        kept = [t for t in epoch_transfers if not t.cut_by_reset]
+        # A transfer still running when the test ends is not judged.
+        kept = [t for t in epoch_transfers if not t.cut_by_reset and t.end_ns is not None]
         cut = [t for t in epoch_transfers if t.cut_by_reset]
         epoch_applies = [(t, s) for t, s in applies if release_ns <= t < end_ns]
         epoch_reinits = [t for t in reinits if release_ns <= t < end_ns]

@@ -189,7 +189,8 @@ async def readback_mismatch_retries(dut):
         await bench.wait_for(lambda c=command: bench.part.read_transfers(c), init_ns(cfg, 12) // CLK_NS,
                              step_cycles=10, what=f"compare read {command:#x}")
         bench.part.corrupt_reads[command] = [count, 0x001]
-    await Timer(3 * sample_ns(cfg), unit="ns")
+    await bench.wait_for(lambda: len(bench.readings()) >= 2, init_ns(cfg, 12) // CLK_NS, what="2 readings")
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
     expectation = await finish(bench)
     epoch = expectation.last
     assert epoch.mismatches == sum(counts.values())
@@ -268,7 +269,8 @@ async def floating_dq(dut):
                          what="the floating reading")
     bench.part.float_dq = False
     await bench.wait_for(lambda: len(bench.readings()) >= reads + 3, 4 * cfg.sample_cycles, what="later readings")
-    # Now the part is gone: every read is all ones.
+    # Now the part is gone: every read is all ones, from the next reading on.
+    await bench.wait_for(bench.idle_after_reading, 2 * cfg.sample_cycles, step_cycles=3, what="idle bus")
     bench.part.float_dq = True
     await Timer(init_ns(cfg, 4) + 2 * sample_ns(cfg), unit="ns")
     expectation = await finish(bench)
@@ -346,14 +348,14 @@ async def backpressure_drops_newest(dut):
     bench = Temp3wBench(dut, cfg)
     await bench.start()
     await bench.wait_for(lambda: len(bench.readings()) >= 2, init_ns(cfg) // CLK_NS, what="2 readings")
-    dut.m_axis_tready.value = 0
+    bench.hold_tready(True)
     await Timer(10 * sample_ns(cfg), unit="ns")
-    dut.m_axis_tready.value = 1
+    bench.hold_tready(False)
     await Timer(3 * sample_ns(cfg), unit="ns")
     task = bench.random_backpressure(duty=0.3, max_run=cfg.sample_cycles // 3)
     await Timer(12 * sample_ns(cfg), unit="ns")
     task.cancel()
-    dut.m_axis_tready.value = 1
+    bench.hold_tready(False)
     await Timer(3 * sample_ns(cfg), unit="ns")
     expectation = await finish(bench)
     epoch = expectation.last
