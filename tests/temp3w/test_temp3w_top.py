@@ -11,6 +11,7 @@ from __future__ import annotations
 from pathlib import Path
 
 import cocotb
+from cocotbext.axi import AxiResp
 from cocotb.triggers import Timer
 
 import simrun
@@ -80,6 +81,10 @@ async def check_registers(bench, epoch, names=None):
         if names is not None and address not in names:
             continue
         got = await bench.read(address)
+        if address == model.REG_STATUS and epoch.state in (model.STATE_RUN, model.STATE_BOOT):
+            # STEP and ATTEMPTS are specified for INIT and FAILED only.
+            got &= ~0x7C
+            value &= ~0x7C
         assert got == value, f"register {address:#05x}: {got:#x}, model {value:#x}"
 
 
@@ -402,6 +407,173 @@ async def reset_at_random_points(dut):
 
 
 # ----------------------------------------------------------------------------------------------
+# Register map
+# ----------------------------------------------------------------------------------------------
+
+# Section 10: reset value of every register (PARAMS, SAMPLE_CYCLES and EEPROM_WAIT from CFG).
+def reset_values(cfg):
+    return {
+        model.REG_ID: model.ID_VALUE,
+        model.REG_VERSION: model.VERSION_VALUE,
+        model.REG_PARAMS: cfg.clk_div | cfg.fifo_depth << 16,
+        model.REG_SAMPLE_CYCLES: cfg.sample_cycles,
+        model.REG_EEPROM_WAIT: cfg.eeprom_wait_cycles,
+        model.REG_CONTROL: 0,
+        model.REG_STATUS: 0,
+        model.REG_IRQ_STATUS: 0,
+        model.REG_IRQ_ENABLE: 0,
+        model.REG_CONFIG: 0x0E,
+        model.REG_TH: 0x7D0,
+        model.REG_TL: 0xC90,
+        model.REG_HIGH_LIMIT: 0x07D0,
+        model.REG_LOW_LIMIT: 0xFC90,
+        model.REG_HYSTERESIS: 0x010,
+        model.REG_PART_CONFIG: 0,
+        model.REG_PART_TH: 0,
+        model.REG_PART_TL: 0,
+        model.REG_TEMP: 0,
+        model.REG_TEMP_TIME: 0,
+        model.REG_TEMP_MIN: 0x7FFF,
+        model.REG_TEMP_MAX: 0x8000,
+        model.REG_READINGS: 0,
+        model.REG_DROPS: 0,
+        model.REG_LOST_COUNT: 0,
+        model.REG_EEPROM_WRITES: 0,
+        model.REG_MISMATCHES: 0,
+        model.REG_FIFO_STATUS: 0,
+    }
+
+
+# The stored bits of the writable registers.
+WRITABLE_MASKS = {
+    model.REG_IRQ_ENABLE: 0xFF,
+    model.REG_CONFIG: 0xF,
+    model.REG_TH: 0xFFF,
+    model.REG_TL: 0xFFF,
+    model.REG_HIGH_LIMIT: 0xFFFF,
+    model.REG_LOW_LIMIT: 0xFFFF,
+    model.REG_HYSTERESIS: 0xFFF,
+}
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def register_reset_values_and_map(dut):
+    """Reset values (read in the boot wait), SLVERR over the whole map, unmapped writes inert."""
+    cfg = active_cfg()
+    bench = Temp3wBench(dut, cfg)
+    await bench.start()
+    expected = reset_values(cfg)
+    for address, value in expected.items():
+        got = await bench.read(address)
+        assert got == value, f"reset value of {address:#05x}: {got:#x}, specification {value:#x}"
+    assert not bench.monitor.transfers, "a transfer within the boot wait"
+    for address in range(0, 1 << 12, 4):
+        value, resp = await bench.read_resp(address)
+        if address in model.MAPPED:
+            assert resp == AxiResp.OKAY, f"read {address:#05x}: {resp}"
+        else:
+            assert resp == AxiResp.SLVERR, f"read of unmapped {address:#05x}: {resp}"
+            assert value == 0, f"read of unmapped {address:#05x} returned {value:#x}"
+    for address in range(0, 1 << 12, 4):
+        if address in model.MAPPED:
+            continue
+        resp = await bench.write_resp(address, 0xFFFFFFFF)
+        assert resp == AxiResp.SLVERR, f"write to unmapped {address:#05x}: {resp}"
+    # Init runs by now; the settings and constants must be untouched.
+    for address in (model.REG_ID, model.REG_VERSION, model.REG_PARAMS, model.REG_SAMPLE_CYCLES,
+                    model.REG_EEPROM_WAIT, model.REG_IRQ_ENABLE, *list(WRITABLE_MASKS)):
+        got = await bench.read(address)
+        assert got == expected[address], f"{address:#05x} after writes to unmapped addresses: {got:#x}"
+    bench.monitor.check()
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def register_writes_bits_and_strobes(dut):
+    """Only the listed bits are stored; WSTRB per byte; read-only registers ignore writes."""
+    cfg = active_cfg()
+    bench = Temp3wBench(dut, cfg)
+    await bench.start()
+    for address, mask in WRITABLE_MASKS.items():
+        await bench.write(address, 0xFFFFFFFF)
+        assert await bench.read(address) == mask, f"{address:#05x} stores bits beyond {mask:#x}"
+        await bench.write(address, 0)
+        assert await bench.read(address) == 0
+        # One byte at a time: the other bytes keep their value.
+        shadow = 0
+        for byte in range(4):
+            value = bench.rng.randrange(256)
+            result = await bench.axil.write(address + byte, bytes([value]))
+            assert result.resp == AxiResp.OKAY
+            shadow = (shadow & ~(0xFF << 8 * byte)) | value << 8 * byte
+            got = await bench.read(address)
+            assert got == shadow & mask, f"{address:#05x} after byte {byte}: {got:#x}, expected {shadow & mask:#x}"
+    for address in (model.REG_ID, model.REG_VERSION, model.REG_PARAMS, model.REG_TEMP, model.REG_READINGS,
+                    model.REG_TEMP_MIN, model.REG_FIFO_STATUS):
+        before = await bench.read(address)
+        await bench.write(address, 0x5A5A5A5A)
+        assert await bench.read(address) == before, f"read-only {address:#05x} changed"
+    bench.monitor.check()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def apply_only_between_transfers(dut):
+    """APPLY written during a reading is taken after it: no torn transfer, then init with the
+    new TH; limits-only APPLY keeps the due times; CLEAR_MINMAX; IRQ enable and W1C."""
+    cfg = active_cfg()
+    bench = Temp3wBench(dut, cfg)
+    await bench.start()
+    await bench.write(model.REG_IRQ_ENABLE, model.IRQ_APPLY_DONE)
+    await bench.wait_for(lambda: len(bench.readings()) >= 2, init_ns(cfg) // CLK_NS, what="2 readings")
+    # A limits-only apply in an idle window.
+    limits = model.Settings(high_limit=0x0100, low_limit=0xFF00, hysteresis=0x20)
+    applies = [(await bench.apply_in_idle(limits), limits)]
+    # Taken once the engine is idle: at the end of the configuration read's gap (2H).
+    await bench.cycles(2 * cfg.half + 10)
+    irq_status = await bench.read(model.REG_IRQ_STATUS)
+    irq_enable = await bench.read(model.REG_IRQ_ENABLE)
+    assert irq_status & model.IRQ_APPLY_DONE, f"IRQ_STATUS {irq_status:#x} after an APPLY"
+    assert int(dut.irq_o.value) == 1, (f"APPLY_DONE with its enable set does not raise irq_o"
+                                       f" (IRQ_STATUS {irq_status:#x}, IRQ_ENABLE {irq_enable:#x})")
+    await bench.write(model.REG_IRQ_STATUS, model.IRQ_APPLY_DONE)
+    assert await bench.read(model.REG_IRQ_STATUS) & model.IRQ_APPLY_DONE == 0, "W1C did not clear APPLY_DONE"
+    assert int(dut.irq_o.value) == 0
+    # Min / max clear.
+    await bench.wait_for(lambda: len(bench.readings()) >= 4, 3 * cfg.sample_cycles, what="2 more readings")
+    await bench.write(model.REG_CONTROL, model.CTRL_CLEAR_MINMAX)
+    clears = [now_ns()]
+    assert await bench.read(model.REG_TEMP_MIN) == model.TEMP_MIN_RESET
+    assert await bench.read(model.REG_TEMP_MAX) == model.TEMP_MAX_RESET
+    # A TH change written while a reading runs.
+    new = replace_settings(limits, th=0x640)
+    await bench.write_settings(new)
+    await bench.wait_for(lambda: int(dut.t3w_rst_o.value) == 1 and bench.monitor.transfers[-1].bits < 4,
+                         2 * cfg.sample_cycles, step_cycles=1, what="a transfer starting")
+    await bench.write(model.REG_CONTROL, model.CTRL_APPLY)
+    applies.append((now_ns(), new))
+    pending = await bench.read(model.REG_CONTROL)
+    if int(dut.t3w_rst_o.value) == 1:
+        assert pending & model.CTRL_APPLY, f"CONTROL {pending:#x}: APPLY not pending during a transfer"
+    await bench.wait_for(lambda: bench.part.th == 0x640, init_ns(cfg, 1) // CLK_NS, what="TH written")
+    await bench.wait_for(lambda: len(bench.readings()) >= 8, init_ns(cfg, 1) // CLK_NS + 4 * cfg.sample_cycles,
+                         what="readings after the apply")
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
+    assert await bench.read(model.REG_CONTROL) == 0
+    expectation = await finish(bench, applies=applies, clears=clears)
+    epoch = expectation.last
+    assert epoch.settings.th == 0x640 and epoch.eeprom_writes == 2
+    assert not [t for t in bench.monitor.transfers if t.end_ns is not None and not t.complete], "torn transfer"
+    compare_beats(expectation.readings(), bench.frames)
+    await check_registers(bench, epoch)
+    assert await bench.read(model.REG_TH) == 0x640
+
+
+def replace_settings(settings, **changes):
+    from dataclasses import replace
+
+    return replace(settings, **changes)
+
+
+# ----------------------------------------------------------------------------------------------
 # Builds
 # ----------------------------------------------------------------------------------------------
 
@@ -428,13 +600,7 @@ def test_temp3w_top_scaled():
 
 def test_temp3w_top_fast():
     """The fastest legal CLK, shortest sample period and smallest FIFO."""
-    run_build(
-        "temp3w_top_fast",
-        "temp3w_top_fast",
-        CFG_FAST,
-        testcase=["init_writes_only_what_differs", "sixteen_readings", "backpressure_drops_newest",
-                  "alarms_with_hysteresis", "reset_at_random_points"],
-    )
+    run_build("temp3w_top_fast", "temp3w_top_fast", CFG_FAST)
 
 
 
