@@ -432,7 +432,8 @@ class Ds1626:
             cocotb.start_soon(self._commit(command, value, self.nvb_until_ns))
 
     async def _commit(self, command, value, at_ns):
-        await Timer(at_ns - now_ns(), unit="ns")
+        if at_ns > now_ns():
+            await Timer(at_ns - now_ns(), unit="ns")
         if command == CMD_WRITE_CONFIG:
             self.nv_config = value & CFG_NV_MASK
         elif command == CMD_WRITE_TH:
