@@ -208,6 +208,7 @@ class EpochResult:
     alarm_changes: list = field(default_factory=list)  # (time_ns, over, under)
     transfers_checked: int = 0
     failed_ns: float | None = None
+    high_water: int = 0
 
     def registers(self):
         last = self.readings[-1] if self.readings else None
@@ -228,7 +229,12 @@ class EpochResult:
             REG_PART_TH: self.part_th,
             REG_PART_TL: self.part_tl,
             REG_IRQ_STATUS: self.irq,
+            # Level 0: the tests read registers with the FIFO drained.
+            REG_FIFO_STATUS: self.high_water << 8,
         }
+
+    def fifo_status(self, level=0):
+        return level | self.high_water << 8
 
 
 @dataclass

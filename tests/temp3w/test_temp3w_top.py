@@ -173,6 +173,11 @@ async def sixteen_readings(dut):
     part_reads = [t.value_out for t in bench.part.read_transfers(CMD_READ_TEMP)]
     assert [r.value for r in readings] == part_reads[: len(readings)]
     compare_beats(readings, bench.frames)
+    # tready high, FIFO empty: tvalid from cycle R_19 + 4, so the sink takes each beat at the
+    # edge that ends that cycle.
+    for reading, (accepted_ns, _) in zip(readings, bench.frames):
+        assert abs(accepted_ns - (reading.response_ns + 2 * CLK_NS)) < 1e-3, (
+            f"beat {reading.seq}: taken at {accepted_ns} ns, tvalid due from {reading.response_ns + CLK_NS} ns")
     await check_registers(bench, expectation.last)
 
 
@@ -218,6 +223,9 @@ async def readback_mismatch_fails_then_reinit(dut):
     status = await bench.read(model.REG_STATUS)
     assert status & 0x3 == model.STATE_FAILED, f"STATUS {status:#x}"
     assert int(dut.irq_o.value) == 1
+    failed = await finish(bench)
+    assert failed.last.state == model.STATE_FAILED and failed.last.attempts == 4
+    await check_registers(bench, failed.last)
     transfers_at_fail = len(bench.monitor.transfers)
     await Timer(2 * sample_ns(cfg), unit="ns")
     assert len(bench.monitor.transfers) == transfers_at_fail, "transfers in FAILED"
@@ -302,6 +310,38 @@ async def out_of_range_readings(dut):
         signed = to_signed12(value)
         assert got[value] == (signed < -880 or signed > 2000), f"reading {value:#x}"
     assert epoch.irq & model.IRQ_RANGE
+    compare_beats(expectation.readings(), bench.frames)
+    await check_registers(bench, epoch)
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def reinit_and_apply_during_init(dut):
+    """REINIT and an APPLY of new TH written while init runs wait for its end, then init again."""
+    cfg = active_cfg()
+    bench = Temp3wBench(dut, cfg, part_config=FACTORY_CONFIG, part_th=0x100, part_tl=0xD00)
+    await bench.start()
+    # Inside the EEPROM wait of the configuration write.
+    await bench.wait_for(lambda: bench.part.eeprom_writes, init_ns(cfg) // CLK_NS, step_cycles=10,
+                         what="the first EEPROM write")
+    await bench.write(model.REG_CONTROL, model.CTRL_REINIT)
+    reinits = [now_ns()]
+    pending = await bench.read(model.REG_CONTROL)
+    assert pending & model.CTRL_REINIT, f"CONTROL {pending:#x}: REINIT not pending during init"
+    # Inside the TH step: a new TH for the part.
+    await bench.wait_for(lambda: bench.part.read_transfers(CMD_READ_TH), init_ns(cfg) // CLK_NS, step_cycles=10,
+                         what="the TH step")
+    new = model.Settings(th=0x321)
+    await bench.write_settings(new)
+    await bench.write(model.REG_CONTROL, model.CTRL_APPLY)
+    applies = [(now_ns(), new)]
+    await bench.wait_for(lambda: len(bench.readings()) >= 3, init_ns(cfg, 6) // CLK_NS + 4 * cfg.sample_cycles,
+                         what="readings")
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
+    expectation = await finish(bench, applies=applies, reinits=reinits)
+    epoch = expectation.last
+    assert bench.part.th == 0x321
+    starts = [t for t in bench.monitor.completed() if t.command == model.CMD_START_CONVERT]
+    assert len(starts) == 2, f"{len(starts)} Start Convert T transfers: init did not finish before it restarted"
     compare_beats(expectation.readings(), bench.frames)
     await check_registers(bench, epoch)
 
