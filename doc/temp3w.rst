@@ -305,12 +305,18 @@ INIT           three steps in order: CONFIG (Read Config / Write Config, compare
                attempt of a step (the first attempt and ``InitRetries`` retries) is FAILED.
                The attempt count starts at 0 for every step
 EEPROM_WAIT    part of INIT: waits until the engine is idle (end of the write's gap), then
-               ``eeprom_wait_cycles`` more cycles, then the VERIFY read
+               ``eeprom_wait_cycles`` more cycles, then the VERIFY read: RST is low for
+               exactly 2H + ``eeprom_wait_cycles`` + 1 cycles after a write
 START          Start Convert T; its response sets the first due time (below); then RUN
 RUN            a reading falls due when ``timebase_i`` reaches the due time: Read
                Temperature, then Read Config, then RUN again
 FAILED         no transfers; left only by REINIT or an APPLY that changes CONFIG, TH or TL
 =============  ==========================================================================
+
+STATUS.STATE reports BOOT_WAIT, INIT (also during START and the idle cycle after a
+restart), RUN (also while a reading or its configuration read is on the bus) and FAILED.
+STATUS.STEP keeps the last init step after INIT ends. BOOT_WAIT registers the first Read
+Config request ``eeprom_wait_cycles`` cycles after the internal reset releases.
 
 Sampling on ``timebase_i``:
 
@@ -345,7 +351,7 @@ Apply and REINIT (from the register block):
   every shadow to the active copy at that clock edge. An APPLY or REINIT written during
   INIT waits until INIT ends (in RUN or FAILED).
 - In RUN or FAILED, REINIT, or an APPLY that changes the active CONFIG, TH or TL, restarts
-  INIT at step CONFIG (attempts 0, FIRST armed). An APPLY that changes only limits or
+  INIT at step CONFIG (attempts 0, FIRST armed) one cycle after the acknowledge. An APPLY that changes only limits or
   hysteresis keeps RUN and its due time; they apply from the next reading.
 - In BOOT_WAIT the copy happens and the boot wait runs to its end unchanged.
 
@@ -384,7 +390,8 @@ RANGE               T < -880 (-55 degC) or T > 2000        beat flag RANGE, RANG
 ==================  ====================================  ======================================
 
 TEMP and TEMP_TIME take every reading. TEMP_MIN and TEMP_MAX take readings that are
-neither SUSPECT nor RANGE.
+neither SUSPECT nor RANGE. A CLEAR_MINMAX written in the cycle in which a reading arrives
+clears first, so that reading becomes both the new minimum and maximum.
 
 9. Stream beat
 ==============
@@ -476,7 +483,10 @@ RW(s) registers are shadows: they read back what was written, and take effect at
 next apply (section 6). Only the listed bits are stored. Counters are 32 bits and wrap.
 Register values that follow a reading (TEMP, TEMP_TIME, TEMP_MIN, TEMP_MAX, READINGS,
 STATUS.VALID, OVER_TEMP, UNDER_TEMP, the IRQ bits) change in cycle R_19 + 3. The
-APPLY_DONE bit is set in the cycle after the apply is taken. ``irq_o`` is a flop, high
+APPLY_DONE bit is set in the cycle after the apply is taken. PART_CONFIG, PART_TH and
+PART_TL change in cycle R_(n-1) + 3 of their read. A dropped beat increments DROPS and
+sets the DROP IRQ bit in cycle R_19 + 5 of its reading. The FIFO_STATUS high-water mark
+follows the level one cycle later. ``irq_o`` is a flop, high
 while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit (it follows the
 registers in the same cycle). A W1C write and a new event on the same bit in the same
 cycle leave the bit set.
@@ -548,7 +558,10 @@ wiring only. File list: ``rtl/temp3w/temp3w.f`` (package, ``rtl/common`` wrapper
 
 Tests are written from this specification by another engineer (``tests/temp3w/``):
 cocotb 2.1 on Verilator with assertions on, from a random initial state, fixed seeds with
-readable names, wrapper tops with ``eeprom_wait_cycles`` and ``sample_cycles`` scaled down.
+readable names, wrapper tops with ``eeprom_wait_cycles`` and ``sample_cycles`` scaled down
+(a wrapper keeps ``test_mode_i`` as a port, as the top has it: tied to a constant, the
+reset synchronizer's output becomes a flop output that Verilator's lint sees used both as
+reset and as data).
 
 - A Python DS1626 model on the pins: command decode on rising CLK, LSB first, read data
   driven after falling edges and released after rising edges, RST low aborts, EEPROM
