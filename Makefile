@@ -35,7 +35,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible
+lint: lint-verilator lint-slang lint-format lint-verible lint-temp3w
 
 lint-verilator:
 	@$(call need,verilator)
@@ -90,7 +90,7 @@ test:
 
 # Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
 # an undriven, a multiply driven or an initialised net (flow/accel_seq/elab.tcl).
-elab:
+elab: elab-temp3w
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@run_elab() { \
@@ -119,3 +119,24 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# DS1626 thermometer controller ivory_temp3w: Verilator and slang lint, Yosys elaboration.
+TEMP3W_FILELIST := rtl/temp3w/temp3w.f
+TEMP3W_TOP      := ivory_temp3w
+
+.PHONY: lint-temp3w elab-temp3w
+
+lint-temp3w:
+	@$(call need,verilator)
+	@$(call need,slang)
+	verilator --lint-only -Wall -F $(TEMP3W_FILELIST) --top-module $(TEMP3W_TOP)
+	slang -Werror -F $(TEMP3W_FILELIST) --top $(TEMP3W_TOP)
+
+elab-temp3w:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/$(TEMP3W_TOP).log; \
+	echo "elab: $(TEMP3W_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	TMPDIR=/tmp ELAB_FILELIST=$(TEMP3W_FILELIST) ELAB_TOP=$(TEMP3W_TOP) ELAB_EXTRA="" \
+	  ELAB_RTLIL=$(BUILD)/elab/$(TEMP3W_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	  || { tail -n 40 $$log; exit 1; }

@@ -7,7 +7,10 @@ module ivory_temp3w
     parameter temp3w_cfg_t CFG = Temp3wCfgDefault
 ) (
     input  logic                   clk_i,
+    // The pin also gates the top-level assertions, as a sampled condition only.
+    // verilator lint_off SYNCASYNCNET
     input  logic                   rst_ni,
+    // verilator lint_on SYNCASYNCNET
     input  logic                   test_mode_i,
     // Free-running count of clk_i, synchronous
     input  logic [      TimeW-1:0] timebase_i,
@@ -205,20 +208,16 @@ module ivory_temp3w
   assign s_axil_rvalid  = axil_rsp.rvalid;
 
 `ifndef SYNTHESIS
-  // The internal reset is read by these assertions as a sampled condition only.
-  // verilator lint_off SYNCASYNCNET
-
   // Reset holds the bus idle: RST low, CLK high, DQ released.
-  assert property (@(posedge clk_i) !rst_n |-> !t3w_rst_o && t3w_clk_o && !t3w_dq_oe_o)
+  assert property (@(posedge clk_i) !rst_ni |-> !t3w_rst_o && t3w_clk_o && !t3w_dq_oe_o)
   else $error("ivory_temp3w: bus not idle during reset");
 
   // One beat per temperature reading, in the cycle after the controller took it.
-  assert property (@(posedge clk_i) disable iff (!rst_n) beat_valid |-> $past(reading.temp_valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid |-> $past(reading.temp_valid))
   else $error("ivory_temp3w: beat without a reading");
 
-  assert property (@(posedge clk_i) disable iff (!rst_n) reading.temp_valid |=> beat_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reading.temp_valid |=> beat_valid)
   else $error("ivory_temp3w: reading without a beat");
-  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
