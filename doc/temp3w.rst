@@ -252,9 +252,7 @@ Read Config          0xAC    8 bits read     init: compare, readback; after ever
 Write Config         0x0C    8 bits write    init, only when the EEPROM bits differ
 ===================  ======  ==============  ==========================================
 
-Stop Convert T (0x22) and Software POR are not issued. (The Software POR line of the
-data sheet's command table gives 54h with a binary pattern that does not match it; the
-design does not depend on it.)
+Stop Convert T (0x22) and Software POR (0x54) are not issued.
 
 Configuration register (data sheet, Configuration Register): bit 7 DONE, 6 THF, 5 TLF,
 4 NVB, 3 R1, 2 R0, 1 CPU, 0 1SHOT; R1, R0, CPU and 1SHOT are EEPROM, the rest SRAM.
