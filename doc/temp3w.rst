@@ -343,8 +343,9 @@ Sampling on ``timebase_i``:
 
 Apply and REINIT (from the register block):
 
-- Both are taken only between transfers: in BOOT_WAIT, in RUN while no request is
-  registered and the engine is idle, and in FAILED. In that cycle the controller pulses
+- Both are taken only between transfers: in BOOT_WAIT at any time; in RUN and FAILED in
+  a cycle in which no request is registered, no reading falls due and the engine is ready
+  (RST low and its gap over). In that cycle the controller pulses
   ``apply_ack`` and/or ``reinit_ack``, registers no request, and the register block copies
   every shadow to the active copy at that clock edge. An APPLY or REINIT written during
   INIT waits until INIT ends (in RUN or FAILED).
