@@ -346,8 +346,22 @@ bit    flag       set when
 A frame that arrives while the FIFO holds ``fifo_depth`` beats is dropped (also if a beat
 leaves in the same cycle): older beats are never overwritten. The drop is counted
 (global and per sensor) and the next frame that enters carries DROP. ``tvalid`` does not
-wait for ``tready``; ``tdata`` holds while ``tvalid`` is high and ``tready`` low. Storage is
-an ``ivory_ram_1r1w`` (flops at the default 16 x 128 bits).
+wait for ``tready``; ``tdata`` holds while ``tvalid`` is high and ``tready`` low.
+
+The FIFO stores only a beat's 104 variable bits (``sample_store_t``): the reserved fields
+[127:112] and [39:35] and the flag bits [47:45] are zero in every beat, are not stored, and
+are rebuilt as zeros at ``tdata``.
+
+=====================  ==================  ==============================================
+place                  beats               storage
+=====================  ==================  ==============================================
+output register        1 (on ``tdata``)    104 flops
+next register          1                   104 flops
+``ivory_ram_1r1w``     ``fifo_depth`` - 2  flops; 14 x 104 bits at the default depth
+=====================  ==================  ==============================================
+
+The register pair hides the RAM's one-cycle read latency: a beat read from the RAM always
+has a free register to go to in the next cycle.
 
 9. Scheduler and apply
 ======================

@@ -145,6 +145,19 @@ package ivory_accel_pkg;
   localparam int unsigned FlagOverrun = 3;  // a second data-ready qualified before the read
   localparam int unsigned FlagFirst = 4;  // first sample after this sensor's init
 
+  // A sample beat as the stream FIFO stores it: only the bits that vary. The reserved fields
+  // and flag bits [7:5] are zero in every beat and are rebuilt as zeros at tdata.
+  typedef struct packed {
+    logic [15:0]           z;
+    logic [15:0]           y;
+    logic [15:0]           x;
+    logic [7:0]            format;
+    logic [7:0]            seq;
+    logic [FlagFirst:0]    flags;      // DROP .. FIRST
+    logic [SensorIdxW-1:0] sensor;
+    logic [TimeW-1:0]      timestamp;
+  } sample_store_t;
+
   // ---------------------------------------------------------------------------------------------
   // Configuration held by the register block (active copy), per sensor
   // ---------------------------------------------------------------------------------------------

@@ -1,7 +1,8 @@
 // Sample FIFO and AXI4-Stream master: holds up to fifo_depth beats, counting the one on
 // tdata, drops the newest beat when full and marks the next beat that enters with DROP.
 // The two oldest beats sit in an output register pair, the rest in an ivory_ram_1r1w, so
-// the RAM's one-cycle read latency never shows on the stream.
+// the RAM's one-cycle read latency never shows on the stream. Only a beat's variable bits
+// are stored (sample_store_t).
 module ivory_stream_fifo
   import ivory_accel_pkg::*;
 #(
@@ -32,6 +33,7 @@ module ivory_stream_fifo
   localparam int unsigned RamAddrW = (RamDepth > 1) ? $clog2(RamDepth) : 1;
   localparam int unsigned RamCountW = $clog2(RamDepth + 1);
   localparam int unsigned HeldW = 2;
+  localparam int unsigned StoreW = $bits(sample_store_t);
   localparam logic [LevelW-1:0] LevelFull = LevelW'(Depth);
   localparam logic [LevelW-1:0] LevelStep = LevelW'(1);
   localparam logic [RamAddrW-1:0] RamAddrLast = RamAddrW'(RamDepth - 1);
@@ -48,42 +50,74 @@ module ivory_stream_fifo
     $error("ivory_stream_fifo: beat_t must be BeatW bits wide");
   end
 
-  logic                   pop;
-  logic                   full;
-  logic                   push_accept;
-  logic                   push_drop;
-  logic                   keep_out;
-  logic  [     HeldW-1:0] held_count;
-  logic                   push_to_regs;
-  logic                   push_to_ram;
-  logic                   ram_empty;
-  logic                   rd_issue;
-  beat_t                  beat_in;
-  logic  [     BeatW-1:0] ram_rd_data;
+  logic                           pop;
+  logic                           full;
+  logic                           push_accept;
+  logic                           push_drop;
+  logic                           keep_out;
+  logic          [     HeldW-1:0] held_count;
+  logic                           push_to_regs;
+  logic                           push_to_ram;
+  logic                           ram_empty;
+  logic                           rd_issue;
+  sample_store_t                  beat_in;
+  sample_store_t                  ram_rd_data;
+  beat_t                          beat_out;
 
-  logic                   out_valid_q;
-  logic                   out_valid_d;
-  logic                   out_load;
-  logic  [     BeatW-1:0] out_data_d;
-  logic  [     BeatW-1:0] out_q;
-  logic                   next_valid_q;
-  logic                   next_valid_d;
-  logic                   next_load;
-  logic  [     BeatW-1:0] next_data_d;
-  logic  [     BeatW-1:0] next_q;
-  logic                   rd_pending_q;
-  logic  [  RamAddrW-1:0] wr_addr_q;
-  logic  [  RamAddrW-1:0] rd_addr_q;
-  logic  [ RamCountW-1:0] ram_count_q;
-  logic  [ RamCountW-1:0] ram_count_d;
-  logic  [    LevelW-1:0] level_q;
-  logic  [    LevelW-1:0] level_d;
-  logic                   drop_pending_q;
-  logic                   drop_q;
-  logic  [SensorIdxW-1:0] drop_sensor_q;
+  logic                           out_valid_q;
+  logic                           out_valid_d;
+  logic                           out_load;
+  sample_store_t                  out_data_d;
+  sample_store_t                  out_q;
+  logic                           next_valid_q;
+  logic                           next_valid_d;
+  logic                           next_load;
+  sample_store_t                  next_data_d;
+  sample_store_t                  next_q;
+  logic                           rd_pending_q;
+  logic          [  RamAddrW-1:0] wr_addr_q;
+  logic          [  RamAddrW-1:0] rd_addr_q;
+  logic          [ RamCountW-1:0] ram_count_q;
+  logic          [ RamCountW-1:0] ram_count_d;
+  logic          [    LevelW-1:0] level_q;
+  logic          [    LevelW-1:0] level_d;
+  logic                           drop_pending_q;
+  logic                           drop_q;
+  logic          [SensorIdxW-1:0] drop_sensor_q;
 
   function automatic logic [RamAddrW-1:0] ram_addr_next(input logic [RamAddrW-1:0] addr);
     return (addr == RamAddrLast) ? '0 : addr + RamAddrStep;
+  endfunction
+
+  // The reserved fields and flag bits [7:5] are zero in every beat the frame builder makes:
+  // they are not stored (so nothing reads them here), and tdata gets them back as zeros.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic sample_store_t beat_to_store(input beat_t beat);
+    sample_store_t stored;
+    stored.z         = beat.z;
+    stored.y         = beat.y;
+    stored.x         = beat.x;
+    stored.format    = beat.format;
+    stored.seq       = beat.seq;
+    stored.flags     = beat.flags[FlagFirst:0];
+    stored.sensor    = beat.sensor;
+    stored.timestamp = beat.timestamp;
+    return stored;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic beat_t store_to_beat(input sample_store_t stored);
+    beat_t beat;
+    beat                    = '0;
+    beat.z                  = stored.z;
+    beat.y                  = stored.y;
+    beat.x                  = stored.x;
+    beat.format             = stored.format;
+    beat.seq                = stored.seq;
+    beat.flags[FlagFirst:0] = stored.flags;
+    beat.sensor             = stored.sensor;
+    beat.timestamp          = stored.timestamp;
+    return beat;
   endfunction
 
   // Drop-newest: a full FIFO refuses the push even if a beat leaves in the same cycle, so
@@ -94,7 +128,7 @@ module ivory_stream_fifo
   assign push_drop   = push_valid_i && full;
 
   always_comb begin
-    beat_in                 = push_beat_i;
+    beat_in                 = beat_to_store(push_beat_i);
     beat_in.flags[FlagDrop] = drop_pending_q;
   end
 
@@ -201,7 +235,7 @@ module ivory_stream_fifo
   end
 
   ivory_ram_1r1w #(
-      .WIDTH(BeatW),
+      .WIDTH(StoreW),
       .DEPTH(RamDepth)
   ) u_ram (
       .clk_i    (clk_i),
@@ -214,7 +248,8 @@ module ivory_stream_fifo
       .rd_data_o(ram_rd_data)
   );
 
-  assign m_axis_tdata_o  = out_q;
+  assign beat_out        = store_to_beat(out_q);
+  assign m_axis_tdata_o  = beat_out;
   assign m_axis_tvalid_o = out_valid_q;
   // Every beat is a one-beat packet.
   assign m_axis_tlast_o  = 1'b1;
