@@ -23,7 +23,9 @@ ALL_SV   := $(sort $(shell find rtl tests -name '*.sv' -o -name '*.svh' 2>/dev/n
 BUILD       := build
 PYTHON      ?= python3
 NPROC       := $(shell nproc)
-PNR_CONFIG  := $(abspath flow/accel_seq/config.mk)
+# make pnr BLOCK=<name> lays out the block of flow/<name>/config.mk.
+BLOCK       ?= accel_seq
+PNR_CONFIG  := $(abspath flow/$(BLOCK)/config.mk)
 PNR_DIR     := $(abspath $(BUILD)/pnr)
 PNR_TARGET  ?= finish
 VERIBLE_LINT_RULES := $(wildcard .rules.verible_lint)
@@ -110,6 +112,7 @@ elab:
 pnr:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "error: FLOW_HOME must name OpenROAD-flow-scripts' flow folder" >&2; exit 1; }
+	@test -f $(PNR_CONFIG) || { echo "error: no flow settings $(PNR_CONFIG) for BLOCK=$(BLOCK)" >&2; exit 1; }
 	@$(call need,yosys)
 	@$(call need,openroad)
 	@mkdir -p $(PNR_DIR)

@@ -12,6 +12,8 @@ endif
 export VERILOG_FILES := $(foreach source,$(shell sed -e 's|//.*||' $(ACCEL_FILELIST)),\
   $(abspath $(dir $(ACCEL_FILELIST))$(source)))
 export SDC_FILE = $(ACCEL_FLOW_DIR)/constraint.sdc
+# Before placement only data pins are timed: the reset net is not buffered yet.
+export PRE_FLOORPLAN_TCL = $(ACCEL_FLOW_DIR)/floorplan_timing.tcl
 
 # slang reads SystemVerilog packages, struct and type parameters as written.
 export SYNTH_HDL_FRONTEND = slang

@@ -14,3 +14,9 @@ set io_delay [expr {$clk_period * 0.2}]
 # the rest so that every port is timed and no path goes unconstrained.
 set_input_delay $io_delay -clock clk_i [all_inputs -no_clocks]
 set_output_delay $io_delay -clock clk_i [all_outputs]
+
+# No false path and no multicycle path: every path, reset recovery and removal included,
+# is timed at one clock period at the slow and the fast corner (CORNERS in config.mk).
+# Before placement the synchronized reset is one unbuffered net to every flop; the flow's
+# floorplan step then times data pins only (floorplan_timing.tcl, a tool setting of that
+# step, not a constraint), and from placement on the reset pins are timed as well.
