@@ -403,8 +403,8 @@ class _Walker:
                     if transfer.write_value != write_value:
                         self.error(transfer, f"write data {transfer.write_value:#x}, expected {write_value:#x}")
                     result.eeprom_writes += 1
-                    verify_at = self.last_end_ns + 2 * self.h_ns + wait_ns
-                    start_at = dict(earliest=verify_at, latest=verify_at + slack_ns)
+                    # Section 6: RST low for exactly 2H + eeprom_wait_cycles + 1 cycles.
+                    start_at = dict(exact=self.last_end_ns + 2 * self.h_ns + wait_ns + CLK_NS)
                     transfer = self._take(transfers, read_cmd, what=f"init step {step} verify", **_start(start_at))
                     if transfer is None:
                         return

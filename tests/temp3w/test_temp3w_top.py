@@ -81,10 +81,10 @@ async def check_registers(bench, epoch, names=None):
         if names is not None and address not in names:
             continue
         got = await bench.read(address)
-        if address == model.REG_STATUS and epoch.state in (model.STATE_RUN, model.STATE_BOOT):
-            # STEP and ATTEMPTS are specified for INIT and FAILED only.
-            got &= ~0x7C
-            value &= ~0x7C
+        if address == model.REG_STATUS and epoch.state == model.STATE_RUN:
+            # ATTEMPTS is specified for INIT and FAILED only (STEP keeps the last init step).
+            got &= ~0x70
+            value &= ~0x70
         assert got == value, f"register {address:#05x}: {got:#x}, model {value:#x}"
 
 
