@@ -186,7 +186,8 @@ class Ds1626:
     Faults: float_dq (the part never drives: every read bit is the pull-up's one),
     corrupt_reads[command] = [count, xor] (the next count reads of that command are flipped),
     ignore_writes (EEPROM writes never take effect), brown_out() (EEPROM contents back to the
-    factory state, conversions stopped, temperature register at its power-up value).
+    factory state, conversions stopped, temperature register at its power-up value),
+    power_cycle() (the same with the EEPROM kept).
     """
 
     def __init__(
@@ -266,6 +267,10 @@ class Ds1626:
         self.nv_config = FACTORY_CONFIG
         self.th = FACTORY_TH
         self.tl = FACTORY_TL
+        self._power_on_reset()
+
+    def power_cycle(self):
+        """Supply cycled: the EEPROM keeps its contents; flags, temperature and conversions reset."""
         self._power_on_reset()
 
     def _power_on_reset(self):

@@ -27,6 +27,7 @@ from temp3w_plant import (
     CMD_READ_TH,
     CMD_READ_TL,
     FACTORY_CONFIG,
+    POWER_UP_TEMP,
     now_ns,
     to_signed12,
 )
@@ -261,6 +262,28 @@ async def lost_setup_reinitializes(dut):
     # The part starts with its factory configuration, and the brown-out restores it: one
     # configuration write each time (TH and TL are the factory values).
     assert epoch.eeprom_writes == 2
+    compare_beats(expectation.readings(), bench.frames)
+    await check_registers(bench, epoch)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def power_cycle_keeps_setup(dut):
+    """A power cycle that keeps the EEPROM is not a lost setup (specification section 11,
+    limitation): no LOST, no init; the readings return the part's power-up temperature."""
+    cfg = active_cfg()
+    bench = Temp3wBench(dut, cfg)
+    await bench.start()
+    await bench.wait_for(lambda: len(bench.readings()) >= 3, init_ns(cfg) // CLK_NS, what="3 readings")
+    await bench.wait_for(bench.idle_after_reading, 2 * cfg.sample_cycles, step_cycles=3, what="idle bus")
+    bench.part.power_cycle()
+    cycled = len(bench.readings())
+    await bench.wait_for(lambda: len(bench.readings()) >= cycled + 4, 6 * cfg.sample_cycles, what="4 readings")
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
+    expectation = await finish(bench)
+    epoch = expectation.last
+    assert epoch.lost == 0 and not epoch.irq & model.IRQ_LOST
+    assert [r.value for r in epoch.readings[cycled:]] == [POWER_UP_TEMP] * (len(epoch.readings) - cycled)
+    assert sum(1 for r in epoch.readings if r.flags & model.FLAG_FIRST) == 1
     compare_beats(expectation.readings(), bench.frames)
     await check_registers(bench, epoch)
 
