@@ -74,7 +74,6 @@ class Temp3wBench:
         self.timebase_start = (0xFFFFFFFF - self.rng.randrange(20 * cfg.sample_cycles)) if timebase_start is None \
             else timebase_start
         self.resets: list[tuple[float, float]] = []  # (assert, release) times of rst_ni
-        self.tready_changes: list[tuple[float, int]] = []
 
     def random_temperature(self):
         """A legal 12-bit reading inside -55 .. +125 degC that is not all ones."""
@@ -143,7 +142,6 @@ class Temp3wBench:
         self.axil.read_if.log.setLevel(logging.WARNING)
         self.frames = []
         cocotb.start_soon(self._collect())
-        cocotb.start_soon(self._record_tready())
         self.alarm_changes: list[tuple[float, int, int]] = []
         cocotb.start_soon(self._record_alarms())
         release = self.first_edge_ns + RESET_CYCLES * CLK_NS + OFF_EDGE_NS
@@ -156,11 +154,6 @@ class Temp3wBench:
             frame = await self.sink.recv()
             accepted = get_time_from_sim_steps(frame.sim_time_start, unit="ns")
             self.frames.append((accepted, int.from_bytes(bytes(frame.tdata), "little")))
-
-    async def _record_tready(self):
-        while True:
-            await self.dut.m_axis_tready.value_change
-            self.tready_changes.append((now_ns(), int(self.dut.m_axis_tready.value)))
 
     async def _record_alarms(self):
         dut = self.dut
@@ -193,11 +186,8 @@ class Temp3wBench:
         result = await self.axil.read(address, 4)
         return int.from_bytes(result.data, "little"), result.resp
 
-    async def write(self, address, value, strobe=None):
-        if strobe is None:
-            result = await self.axil.write(address, value.to_bytes(4, "little"))
-        else:
-            result = await self.axil.write_dword(address, value)  # pragma: no cover
+    async def write(self, address, value):
+        result = await self.axil.write(address, value.to_bytes(4, "little"))
         if result.resp != AxiResp.OKAY:
             raise AssertionError(f"write {address:#05x}: response {result.resp}")
         return result
@@ -280,10 +270,9 @@ class Temp3wBench:
             self.resets,
             self.timebase,
             self.first_edge_ns,
+            now_ns(),
             applies=applies,
             reinits=reinits,
             clears=clears,
             frames=self.frames,
-            tready_changes=self.tready_changes,
-            tready_initial=1,
         )

@@ -31,6 +31,7 @@ from temp3w_plant import (
     to_signed12,
 )
 
+# Re-exported for the benches, which take the part's figures through this module.
 __all__ = ["CMD_READ_TEMP", "FACTORY_CONFIG", "FACTORY_TH", "FACTORY_TL", "TEMP_MAX", "TEMP_MIN"]
 
 CLK_NS = 20
@@ -285,8 +286,9 @@ class _Diverged(Exception):
 class _Walker:
     """The state machine of section 6 over the transfers of one reset epoch."""
 
-    def __init__(self, cfg: Cfg, timebase, release_ns, epoch_index, applies, reinits, clears, errors):
+    def __init__(self, cfg: Cfg, timebase, release_ns, epoch_index, applies, reinits, clears, errors, end_ns):
         self.cfg = cfg
+        self.end_ns = end_ns
         self.timebase = timebase
         self.errors = errors
         self.applies = sorted(applies, key=lambda item: item[0])
@@ -349,6 +351,11 @@ class _Walker:
     def _take(self, transfers, command, exact_start=None, earliest=None, latest=None, what=""):
         transfer = next(transfers, None)
         if transfer is None:
+            # The walk ran out of transfers: the controller must not have stopped early.
+            due = exact_start if exact_start is not None else latest
+            if due is not None and self.end_ns > due + (45 * self.cfg.half + 10) * CLK_NS:
+                self.errors.append(
+                    f"epoch {self.epoch_index}: {what}: no transfer by {self.end_ns:.0f} ns, due at {due:.0f} ns")
             return None
         self.result.transfers_checked += 1
         if transfer.command != command:
@@ -585,8 +592,8 @@ def fifo_outcome(readings, depth, pop_times):
     return drops, high_water
 
 
-def predict(cfg: Cfg, transfers, resets, timebase, first_edge_ns, applies=(), reinits=(), clears=(), frames=(),
-            tready_changes=(), tready_initial=1) -> Expectation:
+def predict(cfg: Cfg, transfers, resets, timebase, first_edge_ns, now_ns, applies=(), reinits=(), clears=(),
+            frames=()) -> Expectation:
     """Walk every reset epoch's transfers; see the module docstring."""
     errors: list[str] = []
     epochs = []
@@ -601,7 +608,8 @@ def predict(cfg: Cfg, transfers, resets, timebase, first_edge_ns, applies=(), re
         epoch_applies = [(t, s) for t, s in applies if release_ns <= t < end_ns]
         epoch_reinits = [t for t in reinits if release_ns <= t < end_ns]
         epoch_clears = [t for t in clears if release_ns <= t < end_ns]
-        walker = _Walker(cfg, timebase, release_ns, index, epoch_applies, epoch_reinits, epoch_clears, errors)
+        walker = _Walker(cfg, timebase, release_ns, index, epoch_applies, epoch_reinits, epoch_clears, errors,
+                         min(end_ns, now_ns))
         # Settings written in the boot wait are copied at once (section 6).
         walker.pending_changes(release_ns + cfg.eeprom_wait_cycles * CLK_NS)
         responded = [t for t in cut if t.complete and t.end_ns is not None and t.end_ns > t.rising_ns[-1] + 3 * CLK_NS]

@@ -19,7 +19,6 @@ import temp3w_model as model
 from temp3w_bench import CLK_NS, Temp3wBench
 from temp3w_plant import (
     CFG_CPU,
-    CFG_1SHOT,
     CFG_R0,
     CFG_R1,
     CMD_READ_CONFIG,
@@ -95,6 +94,7 @@ async def finish(bench, applies=(), reinits=(), clears=()):
     if expectation.errors:
         bench.dut._log.info("transfers:\n" + describe(bench))
     expectation.check()
+    check_alarms(bench, expectation)
     return expectation
 
 
@@ -393,7 +393,6 @@ async def alarms_with_hysteresis(dut):
     codes = [v & 0xFFF for v in values]
     await bench.script_readings(codes, (len(codes) + 3) * cfg.sample_cycles)
     expectation = await finish(bench, applies=[(apply_ns, settings)])
-    check_alarms(bench, expectation)
     epoch = expectation.last
     assert len(epoch.alarm_changes) >= 6
     for time_ns, _, _ in epoch.alarm_changes:
