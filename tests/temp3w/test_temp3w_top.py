@@ -10,9 +10,11 @@ from __future__ import annotations
 
 from pathlib import Path
 
+import random
+
 import cocotb
-from cocotbext.axi import AxiResp
 from cocotb.triggers import Timer
+from cocotbext.axi import AxiResp
 
 import simrun
 import temp3w_model as model
@@ -118,8 +120,7 @@ def check_alarms(bench, expectation):
 async def init_writes_only_what_differs(dut):
     """Each of CONFIG, TH and TL differs on a random subset; a second reset writes nothing."""
     cfg = active_cfg()
-    bench0 = Temp3wBench(dut, cfg)
-    rng = bench0.rng
+    rng = random.Random(cocotb.RANDOM_SEED + 1)
     differ = [rng.random() < 0.5 for _ in range(3)]
     if not any(differ):
         differ[rng.randrange(3)] = True
