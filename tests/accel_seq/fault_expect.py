@@ -786,14 +786,20 @@ class Record:
 
 
 def slice_record(timebase, start_ns, end_ns, cut, int_changes, plant_transactions):
-    """INT changes and transactions inside [start_ns, end_ns]; every pin must be low at start_ns."""
+    """INT changes and transactions inside [start_ns, end_ns]; every pin must be low at start_ns,
+    or fall before the time base's zero edge and stay low up to it: the qualifier is held in
+    reset until then (specification section 5), so such a pin is never seen high."""
     changes = {}
     transactions = {}
     for sensor, sensor_changes in int_changes.items():
         before = [level for time_ns, level in sensor_changes if time_ns < start_ns]
+        inside = [(time_ns, level) for time_ns, level in sensor_changes if start_ns <= time_ns <= end_ns]
         if before and before[-1]:
-            raise model.ModelAmbiguity(f"sensor {sensor}: INT high as the epoch starts at {start_ns} ns")
-        changes[sensor] = [(time_ns, level) for time_ns, level in sensor_changes if start_ns <= time_ns <= end_ns]
+            early = [level for time_ns, level in inside if time_ns < timebase.zero_edge_ns]
+            if not early or early[-1]:
+                raise model.ModelAmbiguity(f"sensor {sensor}: INT high as the epoch starts at {start_ns} ns")
+            inside = [(time_ns, level) for time_ns, level in inside if time_ns >= timebase.zero_edge_ns]
+        changes[sensor] = inside
     for sensor, sensor_transactions in plant_transactions.items():
         transactions[sensor] = [
             transaction

@@ -10,6 +10,7 @@ from __future__ import annotations
 
 import random
 import zlib
+from collections import deque
 from dataclasses import dataclass, field
 
 import cocotb
@@ -50,6 +51,50 @@ def sim_ns() -> float:
     return get_sim_time("ns")
 
 
+def sim_ps() -> int:
+    """Current simulation time in ps (the simulator's precision)."""
+    return int(get_sim_time("ps"))
+
+
+class RandomArrival:
+    """Seeded random arrival times of asynchronous pin changes, never on a rising clock edge.
+
+    The bench's clock has its rising edges at first_edge_ns + k * clk_period_ns. A pin
+    change asked for in the cycle that starts at edge k (a request exactly at an edge
+    belongs to the cycle it starts) lands in cycle k + 1, at a phase drawn uniformly from
+    the picoseconds strictly between its two edges. Every change is one cycle late and its
+    phase is random, while the number of edges between two changes stays what the
+    requester meant, so a pulse of n cycles is still sampled high at n edges.
+    """
+
+    def __init__(self, rng, clk_period_ns, first_edge_ns):
+        self.rng = rng
+        self.period_ps = int(round(clk_period_ns * 1000))
+        self.first_edge_ps = int(round(first_edge_ns * 1000))
+
+    def on_edge(self, time_ps: int) -> bool:
+        return (time_ps - self.first_edge_ps) % self.period_ps == 0
+
+    def landing_ps(self, request_ps: int, after_ps: int | None = None) -> int:
+        """Arrival of a change asked for at request_ps; after_ps: the last arrival already
+        scheduled on the same pin, which this one must not overtake."""
+        cycle = (request_ps - self.first_edge_ps) // self.period_ps
+        start = self.first_edge_ps + (cycle + 1) * self.period_ps
+        low, high = 1, self.period_ps - 1
+        if after_ps is not None and after_ps >= start + low:
+            if after_ps - start >= high:
+                return after_ps  # no picosecond left in the cycle: lands with the last one
+            low = after_ps - start + 1
+        return start + self.rng.randint(low, high)
+
+    def delay_within_ps(self, now_ps: int, max_ps: int) -> int:
+        """A delay of 1 .. max_ps ps from now_ps whose end is not on a rising clock edge."""
+        while True:
+            delay = self.rng.randint(1, max_ps)
+            if not self.on_edge(now_ps + delay):
+                return delay
+
+
 async def _watch_one(signal, callback, last_step):
     while True:
         await signal.value_change
@@ -83,26 +128,73 @@ def read_bit(handle, bit=None):
 class IntLines:
     """Drives a multi-bit INT input vector (e.g. dut.int_i) one bit at a time.
 
-    Each set() writes the whole vector.
+    Each pin change writes the whole vector. Without `arrival` a change reaches the pin at
+    once; with a RandomArrival it lands at the time that object draws (one cycle later, at
+    a random phase), in order per pin. get() is the level last asked for, pin() the level on
+    the pin; set() returns the time at which the change reaches (or reached) the pin.
+    landed(index, level, time_ns) is called as each change reaches the pin.
     """
 
-    def __init__(self, handle, width):
+    def __init__(self, handle, width, arrival=None):
         self.handle = handle
         self.width = width
         self.level = 0
+        self.pin_level = 0
+        self.arrival = arrival
+        self._last_landing_ps = [None] * width
+        self._queues = [deque() for _ in range(width)]
+        self._workers = [None] * width
         self.handle.value = 0
 
     def set(self, index, level):
         if not 0 <= index < self.width:
             raise IndexError(f"INT line {index} outside 0..{self.width - 1}")
+        level = 1 if level else 0
+        changed = self.get(index) != level
         if level:
             self.level |= 1 << index
         else:
             self.level &= ~(1 << index)
-        self.handle.value = self.level
+        if self.arrival is None:
+            self._apply(index, level)
+            return sim_ns()
+        if not changed:
+            last = self._last_landing_ps[index]
+            return sim_ns() if last is None else max(last, sim_ps()) / 1000
+        landing = self.arrival.landing_ps(sim_ps(), self._last_landing_ps[index])
+        self._last_landing_ps[index] = landing
+        self._queues[index].append((landing, level))
+        if self._workers[index] is None:
+            self._workers[index] = cocotb.start_soon(self._deliver(index))
+        return landing / 1000
+
+    async def _deliver(self, index):
+        queue = self._queues[index]
+        while queue:
+            landing, level = queue[0]
+            wait = landing - sim_ps()
+            if wait > 0:
+                await Timer(wait, unit="ps")
+            queue.popleft()
+            self._apply(index, level)
+        self._workers[index] = None
+
+    def _apply(self, index, level):
+        if level:
+            self.pin_level |= 1 << index
+        else:
+            self.pin_level &= ~(1 << index)
+        self.handle.value = self.pin_level
+        self.landed(index, level, sim_ns())
+
+    def landed(self, index, level, time_ns):
+        """Called when a change reaches the pin."""
 
     def get(self, index):
         return (self.level >> index) & 1
+
+    def pin(self, index):
+        return (self.pin_level >> index) & 1
 
 
 class SdioBus:
@@ -112,12 +204,17 @@ class SdioBus:
     Writes the resolved value to the DUT's SDIO input handle whenever any driver changes.
     Records contention (two drivers enabled at once) in .contention (list of (time_ns, text)).
     Contention is judged once per time step, after every driver of that step has settled.
+
+    output_delay: a RandomArrival for the plants' read data: each bit then appears a random
+    1 ps .. t_SDO after the falling SCLK edge (never on a rising clock edge); without it, just
+    inside t_SDO.
     """
 
-    def __init__(self, sdio_o, sdio_oe, sdio_i):
+    def __init__(self, sdio_o, sdio_oe, sdio_i, output_delay=None):
         self.sdio_o = sdio_o
         self.sdio_oe = sdio_oe
         self.sdio_i = sdio_i
+        self.output_delay = output_delay
         self.contention = []
         self._names = []
         self._drivers = []  # per plant driver: [enable, value]
@@ -135,6 +232,12 @@ class SdioBus:
             pins = _SpiPins(sclk, ncs)
             self._pins[key] = pins
         return pins
+
+    def output_delay_ps(self) -> int:
+        """Delay of a plant's read bit after the falling SCLK edge of now."""
+        if self.output_delay is None:
+            return int(round((T_SDO_NS - EDGE_GUARD_NS) * 1000))
+        return self.output_delay.delay_within_ps(sim_ps(), int(round(T_SDO_NS * 1000)))
 
     def add_driver(self, name):
         """Register a plant driver; returns its id for drive()."""
@@ -270,8 +373,11 @@ class Adxl345Plant:
 
     INT falls t_DIS after nCS rises at the end of a burst that read DATAZ1. A sample that
     arrives while nCS is low is held back, as the part holds its data registers during a
-    burst, and loaded (INT raised) t_DIS after nCS rises. Data-ready and set_int() change
-    INT at exactly the requested time: a test keeps those times off the rising clock edges.
+    burst, and loaded (INT raised) t_DIS after nCS rises. Data-ready and set_int() ask the
+    INT lines for the change at once; the lines put it on the pin then, or at a random phase
+    one cycle later (IntLines with a RandomArrival). A sample's int_rise_ns is the time the
+    rise reaches the pin. Read data is driven the bus's output delay after each falling
+    SCLK edge.
     """
 
     def __init__(self, index, sclk, ncs, bus, int_lines=None, name=None, ncs_bit=None, seed=None):
@@ -329,9 +435,11 @@ class Adxl345Plant:
         pins.add(self._pins_changed)
 
     def set_int(self, level):
+        """Ask for INT at level; returns the time the change reaches the pin."""
         self._int_level = 1 if level else 0
         if self.int_lines is not None:
-            self.int_lines.set(self.index, self._int_level)
+            return self.int_lines.set(self.index, self._int_level)
+        return sim_ns()
 
     @property
     def int_level(self):
@@ -383,11 +491,10 @@ class Adxl345Plant:
         for offset, value in enumerate(values):
             self.regs[REG_DATAX0 + offset] = value
         self.regs[REG_INT_SOURCE] |= INT_DATA_READY
-        rise = None
-        if not self._int_level:
-            rise = sim_ns()
+        was_low = not self._int_level
+        arrival = self.set_int(1)
+        rise = arrival if was_low else None
         self.samples.append(Sample(bytes6=list(values), int_rise_ns=rise))
-        self.set_int(1)
 
     # ------------------------------------------------------------------------------------------
     # SPI
@@ -474,7 +581,7 @@ class Adxl345Plant:
         cocotb.start_soon(self._drive_later(transfer.generation, bit))
 
     async def _drive_later(self, generation, bit):
-        await Timer(T_SDO_NS - EDGE_GUARD_NS, unit="ns")
+        await Timer(self.bus.output_delay_ps(), unit="ps")
         if self._transfer is not None and self._transfer.generation == generation:
             self.bus.drive(self._driver, 1, bit)
 

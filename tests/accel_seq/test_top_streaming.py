@@ -256,6 +256,24 @@ def random_phases(bench):
     ]
 
 
+def check_arrival_phases(bench):
+    """The INT edges reached the pins at phases spread over the clock cycle, none on an edge
+    (the bench's asynchronous arrival is in effect)."""
+    phases_ps = [
+        model.to_ps(time_ns - bench.first_edge_ns) % model.to_ps(CLK_NS)
+        for changes in bench.int_lines.changes.values()
+        for time_ns, _ in changes
+    ]
+    on_edge = sum(1 for phase in phases_ps if phase == 0)
+    spread = {phase // 1000 for phase in phases_ps}
+    errors = []
+    if on_edge:
+        errors.append(f"{on_edge} INT edges landed exactly on a rising clock edge")
+    if len(phases_ps) >= 200 and len(spread) < CLK_NS:
+        errors.append(f"INT edges landed in only {len(spread)} of the {CLK_NS} ns of the cycle")
+    return errors
+
+
 @cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_PERIOD_CYCLES * CLK_NS, timeout_unit="ns")
 async def steady_streaming(dut):
     """Four sensors at 3200 Hz for 64 periods, tready high: every beat model-equal, none lost."""
@@ -270,6 +288,8 @@ async def steady_streaming(dut):
     await check_timebase(bench)
     expectation = bench.finish()
     check_no_loss(bench, expectation, STEADY_PERIODS)
+    errors = check_arrival_phases(bench)
+    assert not errors, "\n".join(errors)
 
 
 # -------------------------------------------------------------------------------------------------
@@ -284,14 +304,13 @@ def preset_sample(bench, sensor):
 
 
 async def fire_together(bench, sensors):
-    """Raise INT of every sensor listed in the same instant, between clock edges."""
+    """Raise INT of every sensor listed in the same instant, between clock edges; returns the
+    earliest time a rise reached its pin (they all land in the same cycle)."""
     for sensor in sensors:
         preset_sample(bench, sensor)
     await bench.off_edge()
-    rise = now_ns()
-    for sensor in sensors:
-        bench.plants[sensor].set_int(1)
-    return rise
+    arrivals = [bench.plants[sensor].set_int(1) for sensor in sensors]
+    return min(arrivals)
 
 
 def last_granted(bench):
@@ -426,8 +445,7 @@ async def raise_int_when(bench, sensor, condition, poll_ns=200):
     while not condition():
         await Timer(poll_ns, unit="ns")
     await bench.off_edge()
-    bench.plants[sensor].set_int(1)
-    return now_ns()
+    return bench.plants[sensor].set_int(1)
 
 
 @cocotb.test(timeout_time=40_000 * CLK_NS, timeout_unit="ns")
@@ -727,6 +745,36 @@ def test_model_fifo_drop_rule():
     assert outcome == [False, False, True, True, False, False]
     flags = [beat.fields["flags"] & 1 for beat in beats]
     assert flags == [0, 0, 0, 0, 1, 0]
+
+
+def test_random_arrival_phases():
+    """INT changes land one cycle after the request at a phase strictly between edges, in order
+    per pin, so a pulse asked for over n cycles is high at n rising edges; read-data delays stay
+    inside t_SDO and off the edges."""
+    from plant import RandomArrival, T_SDO_NS
+
+    arrival = RandomArrival(random.Random("arrival self-check"), 20, 10)
+    period, first = 20_000, 10_000
+    phases = set()
+    for cycle in range(2000):
+        for offset in (0, 1, 7_000, 19_999):
+            request = first + cycle * period + offset
+            landing = arrival.landing_ps(request)
+            assert (landing - first) // period == cycle + 1
+            assert (landing - first) % period != 0
+            phases.add((landing - first) % period // 1000)
+        width = 1 + cycle % 9
+        rise = arrival.landing_ps(first + cycle * period + 7_000)
+        fall = arrival.landing_ps(first + (cycle + width) * period + 7_000, after_ps=rise)
+        high_edges = (fall - first) // period - (rise - first) // period
+        assert high_edges == width
+        again = arrival.landing_ps(first + cycle * period + 7_000, after_ps=rise)
+        assert again >= rise and (again - first) // period == cycle + 1
+    assert phases == set(range(20)), "every ns of the cycle is drawn"
+    for _ in range(5000):
+        now = first + 123 * period
+        delay = arrival.delay_within_ps(now, T_SDO_NS * 1000)
+        assert 1 <= delay <= T_SDO_NS * 1000 and (now + delay - first) % period != 0
 
 
 def test_model_round_robin():

@@ -4,6 +4,12 @@ TopBench drives the block's pins: power-up and reset, the clock, the sensors' pl
 nCS, SCLK, SDIO and INT, the SPI bus monitor, the AXI4-Stream sink feeding the model's
 scoreboard and the AXI4-Lite register master. The top-level test files derive their benches
 from it and add their own stimulus, expectation and checks.
+
+INT and SDIO are asynchronous to clk_i (specification sections 4.3 and 5): by default every INT
+edge reaches the pin at a seeded random phase inside the clock cycle after the one in which it
+was asked for, and every read bit of a plant a seeded random delay inside t_SDO after its falling
+SCLK edge, never on a rising clock edge. The INT changes are recorded as they reach the pin, so
+the model stamps each rise with the time base of the cycle it landed in.
 """
 
 from __future__ import annotations
@@ -19,14 +25,17 @@ from cocotb.utils import get_time_from_sim_steps
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp, AxiStreamBus, AxiStreamSink
 
 import model
-from plant import Adxl345Plant, IntLines, SdioBus
+from plant import Adxl345Plant, IntLines, RandomArrival, SdioBus
 from spi_monitor import SpiBusMonitor
 
 CLK_NS = model.CLK_PERIOD_NS
 NUM_SENSORS = 4  # the configuration default
 ODR_PERIOD_NS = 312_500  # 3200 Hz output data rate
 ODR_CYCLES = ODR_PERIOD_NS // CLK_NS
-# Pin changes the bench makes land this far after a rising clock edge, never on one.
+# The bench's own waits end this far after a rising clock edge, never on one. With the
+# asynchronous arrival (TopBench's default) INT changes asked for then reach the pin one cycle
+# later at a random phase, and the plants' read data a random delay inside t_SDO after the
+# falling SCLK edge.
 OFF_EDGE_NS = 7
 RESET_CYCLES = 10
 # Counted from the start of a test (time 0 when the simulation runs one test): the clock starts
@@ -66,17 +75,14 @@ def healthy_source(rng):
 
 
 class RecordingIntLines(IntLines):
-    """IntLines that also keeps every level change per line, for the model."""
+    """IntLines that also keeps every level change per line as it reached the pin, for the model."""
 
-    def __init__(self, handle, width):
+    def __init__(self, handle, width, arrival=None):
         self.changes = {index: [] for index in range(width)}
-        super().__init__(handle, width)
+        super().__init__(handle, width, arrival=arrival)
 
-    def set(self, index, level):
-        level = 1 if level else 0
-        if self.get(index) != level:
-            self.changes[index].append((now_ns(), level))
-        super().set(index, level)
+    def landed(self, index, level, time_ns):
+        self.changes[index].append((time_ns, level))
 
 
 class TopBench:
@@ -86,9 +92,14 @@ class TopBench:
     WAIT_STEP_CYCLES = 20
     READ_END_STEP_CYCLES = 2
 
-    def __init__(self, dut, num_sensors=NUM_SENSORS):
+    def __init__(self, dut, num_sensors=NUM_SENSORS, async_arrival=True):
         self.dut = dut
         self.num_sensors = num_sensors
+        # INT edges at random phases and plant read data at random delays inside t_SDO, drawn
+        # from a generator of their own (seeded from the run's seed) so that the bench's other
+        # draws stay as they were. async_arrival=False puts every change on the pin at once.
+        self.async_arrival = async_arrival
+        self.arrival = None
         self.cfg = model.Config(num_sensors=num_sensors)
         self.rng = random.Random(cocotb.RANDOM_SEED)
         self.timebase = None
@@ -125,8 +136,11 @@ class TopBench:
         dut.rst_ni.value = 0
         await Timer(TEST_MODE_NS - RESET_FALL_NS, unit="ns")
         dut.test_mode_i.value = 0
-        self.int_lines = RecordingIntLines(dut.int_i, self.num_sensors)
-        self.sdio = SdioBus(dut.spi_sdio_o, dut.spi_sdio_oe_o, dut.spi_sdio_i)
+        if self.async_arrival:
+            self.arrival = RandomArrival(random.Random(f"{cocotb.RANDOM_SEED}:pin arrival"), CLK_NS,
+                                         self.first_edge_ns)
+        self.int_lines = RecordingIntLines(dut.int_i, self.num_sensors, arrival=self.arrival)
+        self.sdio = SdioBus(dut.spi_sdio_o, dut.spi_sdio_oe_o, dut.spi_sdio_i, output_delay=self.arrival)
         self.axil = AxiLiteMaster(
             AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk_i, dut.rst_ni, reset_active_level=False
         )
