@@ -113,6 +113,10 @@ class TimeBase:
     The internal reset releases at the second rising clk_i edge after rst_ni rises; timebase_o
     is 0 in the cycle that starts at that edge and counts one per cycle, wrapping at 2^32.
     A level change exactly at an edge is taken as seen after that edge.
+
+    A bench that writes the count register (deposit()) moves the value, not the cycles:
+    cycle_at() and cycles_between() count clock cycles since the zero edge, value_at() gives
+    what timebase_o reads.
     """
 
     def __init__(
@@ -128,6 +132,7 @@ class TimeBase:
             raise ModelAmbiguity(f"rst_ni released exactly at a clock edge ({reset_release_ns} ns)")
         self.release_ps = release_ps
         self.zero_edge_ps = self.edge_after_ps(release_ps, 2)
+        self.deposits = []  # (cycle, time_ps, value): from that cycle on, value + (c - cycle)
 
     def edge_index_ps(self, time_ps: int) -> int:
         """Index of the last rising edge at or before time_ps."""
@@ -145,12 +150,33 @@ class TimeBase:
         """Unwrapped time-base value of the cycle that contains time_ns (negative before zero)."""
         return (to_ps(time_ns) - self.zero_edge_ps) // self.period_ps
 
+    def deposit(self, time_ns: float, value: int):
+        """The count register was written at time_ns, between two edges: timebase_o reads value
+        from then to the end of that cycle and counts on from there."""
+        time_ps = to_ps(time_ns)
+        if (time_ps - self.first_edge_ps) % self.period_ps == 0:
+            raise ModelAmbiguity(f"time base deposit exactly at a clock edge ({time_ns} ns)")
+        self.deposits.append((self.cycle_at(time_ns), time_ps, value & TIME_MASK))
+        self.deposits.sort()
+
+    def value_of_cycle(self, cycle: int) -> int:
+        """timebase_o in the cycle `cycle` clock cycles after the zero edge."""
+        if cycle < 0:
+            raise ModelAmbiguity(f"cycle {cycle} lies before the time base starts")
+        for deposit_cycle, _, value in reversed(self.deposits):
+            if cycle >= deposit_cycle:
+                return (value + cycle - deposit_cycle) & TIME_MASK
+        return cycle & TIME_MASK
+
     def value_at(self, time_ns: float) -> int:
         """timebase_o during the cycle that contains time_ns."""
         cycle = self.cycle_at(time_ns)
         if cycle < 0:
             raise ModelAmbiguity(f"time {time_ns} ns lies before the time base starts")
-        return cycle & TIME_MASK
+        for deposit_cycle, deposit_ps, _ in self.deposits:
+            if cycle == deposit_cycle and to_ps(time_ns) < deposit_ps:
+                raise ModelAmbiguity(f"time {time_ns} ns lies in the deposit's cycle before the deposit")
+        return self.value_of_cycle(cycle)
 
     def edge_ns(self, cycle: int) -> float:
         """Start of the cycle in which the time base reads cycle."""
