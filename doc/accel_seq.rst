@@ -474,8 +474,44 @@ eight sensors together, all served          15,625        ~13 + 7 x 696 + 688: ~
 four sensors, 3200 Hz, 64 periods           no loss       bus load 4 x 696 / 15,625 = 18 %
 ==========================================  ============  ==================================
 
-The single-sensor figure holds with the bus otherwise idle. A MAINT access already on the
-bus (up to 216 cycles) can delay a data read by that much.
+The single-sensor figure holds with the bus otherwise idle. The scheduler does not preempt
+(section 9), so a data-ready that qualifies in the cycle of a MAINT grant or later waits for
+that whole access: a one-byte init write or readback holds nCS low for H + 16 x 2H + H = 204
+cycles and the gap 2H = 12 follows (section 4.2). The worst case with maintenance in flight is
+therefore the figure without it plus 216 cycles:
+
+==============================================  ============  ==============================
+case                                            limit         budget at the default config
+==============================================  ============  ==============================
+one sensor, INT rise just after another         976 cycles    ~701 + 216: ~917
+sensor's one-byte MAINT access was granted      (760 + 216)
+NUM_SENSORS = 8, four sensors rising together   3,040 cycles  ~2,790 + 216: ~3,006
+just after a fifth sensor's MAINT access was
+granted, last tvalid
+==============================================  ============  ==============================
+
+Measured by ``make test`` (the default configuration; the last row NUM_SENSORS = 8 through
+the wrapper top ``tb_accel_seq_cfg``), counted from the cycle in which the INT rise reached
+the pin, at a random phase inside that cycle, to the first cycle of tvalid with tready high;
+``make test`` prints them at its end (test files in ``tests/accel_seq/``):
+
+==============================================  ========  ======  ======================================
+figure                                          measured  limit   test
+==============================================  ========  ======  ======================================
+one sensor, MAINT access in flight (worst of    916       976     ``test_top_latency_maint.py``,
+13 rise times around the grant)                                   ``latency_maint``
+one sensor, rise before that grant (the data    703       760     ``test_top_latency_maint.py``,
+read goes first; worst of those rounds)                           ``latency_maint``
+four of eight sensors, a fifth sensor's init    3,007     3,040   ``test_top_latency_maint.py``,
+access in flight (worst of 13 rise times)                         ``latency_maint_eight``
+==============================================  ========  ======  ======================================
+
+In these tests REINIT through AXI4-Lite restarts the MAINT sensor's init table; each round
+puts the rise a swept 4 to 16 cycles before the predicted nCS fall of the table's fourth
+access, so that the early rises qualify before the grant (the data read goes first) and the
+late ones just after it (the read waits for the access). The test fails unless the sweep has
+rounds on both sides of the grant at adjacent offsets, and asserts every round against the
+limits above, not against a measured value.
 
 13. Unit interfaces
 ===================
