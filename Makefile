@@ -143,3 +143,23 @@ elab-temp3w:
 	TMPDIR=/tmp ELAB_FILELIST=$(TEMP3W_FILELIST) ELAB_TOP=$(TEMP3W_TOP) ELAB_EXTRA="" \
 	  ELAB_RTLIL=$(BUILD)/elab/$(TEMP3W_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
 	  || { tail -n 40 $$log; exit 1; }
+
+# ivory_temp3w test tops: Verilator and slang lint of each wrapper in the configurations the tests build.
+TEMP3W_TB_BUILDS := \
+  tb_temp3w_cfg:CLK_DIV=50,SAMPLE_CYCLES=4000,EEPROM_WAIT_CYCLES=1500,FIFO_DEPTH=4 \
+  tb_temp3w_cfg:CLK_DIV=30,SAMPLE_CYCLES=1920,EEPROM_WAIT_CYCLES=300,FIFO_DEPTH=2 \
+  tb_temp3w_engine_cfg:CLK_DIV=50 tb_temp3w_engine_cfg:CLK_DIV=30
+
+.PHONY: lint-temp3w-tb
+
+lint-temp3w-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for build in $(TEMP3W_TB_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/temp3w/wrappers/$$top.sv; \
+	  gflags=$$(echo "$${build#*:}" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall -F $(TEMP3W_FILELIST) $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall -F $(TEMP3W_FILELIST) $$wrapper --top-module $$top $$gflags; \
+	  echo "slang -Werror -F $(TEMP3W_FILELIST) $$wrapper --top $$top $$gflags"; \
+	  slang -Werror -F $(TEMP3W_FILELIST) $$wrapper --top $$top $$gflags; \
+	done
