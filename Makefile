@@ -37,7 +37,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible lint-temp3w
+lint: lint-verilator lint-slang lint-format lint-verible lint-temp3w lint-temp3w-tb
 
 lint-verilator:
 	@$(call need,verilator)

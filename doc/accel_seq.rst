@@ -370,8 +370,17 @@ has a free register to go to in the next cycle.
 handed to it and no apply is due, it grants one request: DATA before MAINT, round-robin
 inside each class starting after the last sensor granted in that class (after reset,
 sensor 0 first). Two INTs qualifying in the same cycle are served back to back, and no
-pending DATA request waits for more than N-1 other DATA grants. Eight sensors at 3200 Hz
-use 8 x 696 / 15,625 = 36 % of the bus, so MAINT never starves in operation.
+pending DATA request waits for more than N-1 other DATA grants and at most one MAINT
+grant (below).
+
+Interrupt-driven reads alone cannot fill the bus: eight sensors at 3200 Hz use
+8 x 696 / 15,625 = 36 % of it. Timed polling can: a POLL_PERIOD shorter than the bus needs
+keeps a DATA request pending at every grant, and strict DATA-first would then hold an init
+or readback access back for ever. So MAINT is aged: once a MAINT request has waited
+15,625 cycles (one 3200 Hz period, ``MaintAgeDefault``) the next grant goes to MAINT
+(round-robin among the MAINT requesters). The wait count restarts at every MAINT grant and
+whenever no MAINT request is pending. Below saturation a MAINT request never waits that
+long, so the aging never changes the order of grants in normal operation.
 
 At grant the scheduler captures the request and the frame metadata; the next cycle it
 hands the request to the engine, which accepts it at once. When the engine's response

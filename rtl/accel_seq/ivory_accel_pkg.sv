@@ -48,6 +48,7 @@ package ivory_accel_pkg;
   localparam int unsigned AttemptW = 3;  // holds 0..InitRetries+1
   localparam int unsigned PollPeriodW = 24;  // timed-polling period in cycles
   localparam int unsigned PollPeriodDefault = 15625;  // 3200 Hz at 50 MHz
+  localparam int unsigned MaintAgeDefault = 15625;  // MAINT wait before it goes first (cycles)
   localparam int unsigned BeatW = 128;  // AXI4-Stream data width
   localparam int unsigned AxilAddrW = 12;  // AXI4-Lite byte address width
   localparam int unsigned AxilDataW = 32;

@@ -1,6 +1,7 @@
 // Transfer scheduler of the ivory-accel sequencer: grants one sensor request at a time onto
-// the shared SPI bus (DATA before MAINT, round-robin inside each class), hands it to the bit
-// engine, routes the response back and passes finished sample reads to the frame builder.
+// the shared SPI bus (DATA before MAINT, round-robin inside each class, MAINT aged so it cannot
+// starve), hands it to the bit engine, routes the response back and passes finished sample
+// reads to the frame builder.
 module ivory_scheduler
   import ivory_accel_pkg::*;
 #(
@@ -39,6 +40,13 @@ module ivory_scheduler
 
   // Before the first grant of a class the search starts after the last sensor, at sensor 0.
   localparam logic [SensorIdxW-1:0] LastSensor = SensorIdxW'(NumSensors - 1);
+  // Timed polling with a POLL_PERIOD shorter than the bus needs can keep a DATA request
+  // pending at every grant. A MAINT request that has waited this long (one 3200 Hz period, in
+  // which the bus was saturated) takes the next grant, so init and readback cannot starve.
+  localparam int unsigned MaintAgeCycles = MaintAgeDefault;
+  localparam int unsigned MaintWaitW = $clog2(MaintAgeCycles + 1);
+  localparam logic [MaintWaitW-1:0] MaintAgeLimit = MaintWaitW'(MaintAgeCycles);
+  localparam logic [MaintWaitW-1:0] MaintWaitStep = MaintWaitW'(1);
 
   // -----------------------------------------------------------------------------------------------
   // Arbitration
@@ -86,6 +94,8 @@ module ivory_scheduler
   logic apply_hold_q;
   logic [SensorIdxW-1:0] last_data_q;
   logic [SensorIdxW-1:0] last_maint_q;
+  // Cycles a MAINT request has been waiting since the last MAINT grant, saturating.
+  logic [MaintWaitW-1:0] maint_wait_q;
   logic [NumSensors-1:0] done_q;
   logic [MaxBurstBytes-1:0][7:0] rdata_q;
   logic frame_valid_q;
@@ -95,6 +105,9 @@ module ivory_scheduler
   logic grant_possible;
   logic grant_allowed;
   logic any_data;
+  logic any_maint;
+  logic maint_aged;
+  logic data_first;
   logic [NumSensors-1:0] grant;
   logic [SensorIdxW-1:0] grant_index;
 
@@ -112,11 +125,14 @@ module ivory_scheduler
   assign grant_allowed = grant_possible && !apply_req_i;
   assign apply_ack_o = grant_possible && apply_req_i;
   assign any_data = data_requests != '0;
+  assign any_maint = maint_requests != '0;
+  assign maint_aged = any_maint && (maint_wait_q == MaintAgeLimit);
+  assign data_first = any_data && !maint_aged;
 
   always_comb begin
     grant = '0;
     if (grant_allowed) begin
-      grant = any_data ? round_robin_pick(data_requests, last_data_q) :
+      grant = data_first ? round_robin_pick(data_requests, last_data_q) :
           round_robin_pick(maint_requests, last_maint_q);
     end
   end
@@ -137,6 +153,7 @@ module ivory_scheduler
       apply_hold_q <= 1'b0;
       last_data_q <= LastSensor;
       last_maint_q <= LastSensor;
+      maint_wait_q <= '0;
       done_q <= '0;
       rdata_q <= '0;
       frame_valid_q <= 1'b0;
@@ -150,13 +167,20 @@ module ivory_scheduler
         owner_q <= grant_index;
         handover_q <= 1'b1;
         busy_q <= 1'b1;
-        if (any_data) begin
+        if (data_first) begin
           last_data_q <= grant_index;
         end else begin
           last_maint_q <= grant_index;
         end
       end else if (handover_q && spi_req_ready_i) begin
         handover_q <= 1'b0;
+      end
+      // The wait restarts with every MAINT grant and whenever no MAINT request waits, so a
+      // request withdrawn before its grant (sensor disabled) leaves no credit behind.
+      if (!any_maint || (grant != '0 && !data_first)) begin
+        maint_wait_q <= '0;
+      end else if (maint_wait_q != MaintAgeLimit) begin
+        maint_wait_q <= maint_wait_q + MaintWaitStep;
       end
       if (spi_rsp_valid_i && busy_q) begin
         busy_q <= 1'b0;

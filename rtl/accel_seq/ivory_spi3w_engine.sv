@@ -282,8 +282,15 @@ module ivory_spi3w_engine
             rsp_valid_q <= 1'b1;
           end
         end
+        // An illegal state code (an upset of the state register) parks the bus as reset does
+        // and waits out the gap, so no nCS is left low until the next transfer.
         default: begin
-          state_q <= StGap;
+          state_q     <= StGap;
+          phase_cnt_q <= '0;
+          sclk_q      <= 1'b1;
+          ncs_q       <= '1;
+          sdio_oe_q   <= 1'b0;
+          ready_q     <= 1'b0;
         end
       endcase
     end
