@@ -53,12 +53,33 @@ module ivory_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // Off while the user's reset is asserted, when its enables and addresses may still hold
-  // their power-up values.
+  // their power-up values. Under FORMAL in the one-expression form the formal tools take.
+`ifdef FORMAL
+  // Every entry, flat, for the user's strengthening invariants in its formal proofs (the
+  // formal front end reads a memory only at an index, not as a whole).
+  logic [DEPTH*WIDTH-1:0] mem_view;
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_mem_view
+    assign mem_view[entry*WIDTH+:WIDTH] = mem_q[entry];
+  end
+
+  wr_addr_in_range_f :
+  assert property (@(posedge clk_i) !rst_ni || !wr_en_i || (32'(wr_addr_i) < DEPTH));
+
+  rd_addr_in_range_f :
+  assert property (@(posedge clk_i) !rst_ni || !rd_en_i || (32'(rd_addr_i) < DEPTH));
+`else
+  wr_addr_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i |-> 32'(wr_addr_i) < DEPTH)
   else $error("ivory_ram_1r1w: write address %0d out of range", wr_addr_i);
+  write_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wr_en_i);
 
+  rd_addr_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i |-> 32'(rd_addr_i) < DEPTH)
   else $error("ivory_ram_1r1w: read address %0d out of range", rd_addr_i);
+  read_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_en_i);
+`endif
 `endif
 
 endmodule
