@@ -92,8 +92,10 @@ module ivory_frame_builder
   assign suspect_sensor_o = suspect_sensor_q;
 
 `ifndef SYNTHESIS
-  // Every check below is sampled at the rising clock edge and off while reset is asserted;
-  // the reset is read there as a condition only, not by any synchronous logic.
+`ifndef FORMAL
+  // Concurrent checks for simulation (the formal front end does not read them). Every check
+  // below is sampled at the rising clock edge and off while reset is asserted; the reset is
+  // read there as a condition only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
@@ -107,9 +109,13 @@ module ivory_frame_builder
   // The suspect event comes with its beat, names its sensor and matches the beat's flag.
   assert property (suspect_o |-> beat_valid_o && suspect_sensor_o == beat_o.sensor)
   else $error("ivory_frame_builder: suspect_o without its beat");
+  suspect_c :
+  cover property (suspect_o);
 
   assert property (beat_valid_o |-> suspect_o == beat_o.flags[FlagSuspect])
   else $error("ivory_frame_builder: suspect_o differs from the beat's SUSPECT flag");
+  beat_c :
+  cover property (beat_valid_o);
 
   // DROP is left clear for the FIFO, and the reserved fields are zero.
   assert property (beat_valid_o |-> !beat_o.flags[FlagDrop])
@@ -139,6 +145,7 @@ module ivory_frame_builder
                    beat_o.y[AxisW-1:AxisRawW-1] inside {'0, '1} &&
                    beat_o.z[AxisW-1:AxisRawW-1] inside {'0, '1})
   else $error("ivory_frame_builder: an axis is not a sign-extended 12-bit value");
+`endif
 `endif
 
 endmodule

@@ -102,8 +102,10 @@ module ivory_int_qualifier
   assign int_sync_o  = int_sync;
 
 `ifndef SYNTHESIS
-  // Every check below is sampled at the rising clock edge and off while reset is asserted;
-  // the reset is read there as a condition only, not by any synchronous logic.
+`ifndef FORMAL
+  // Concurrent checks for simulation (the formal front end does not read them). Every check
+  // below is sampled at the rising clock edge and off while reset is asserted; the reset is
+  // read there as a condition only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
@@ -113,6 +115,8 @@ module ivory_int_qualifier
   // The qualify pulse lasts one cycle.
   assert property (qualify_o |=> !qualify_o)
   else $error("ivory_int_qualifier: qualify_o longer than one cycle");
+  qualify_c :
+  cover property (qualify_o);
 
   // A pulse starts a qualified level that was low, so a high run gives at most one pulse.
   assert property (qualify_o |-> level_o && !$past(level_o))
@@ -121,14 +125,20 @@ module ivory_int_qualifier
   // The level rises only with a qualify pulse.
   assert property ($rose(level_o) |-> qualify_o)
   else $error("ivory_int_qualifier: level_o rose without a qualify pulse");
+  level_rise_c :
+  cover property ($rose(level_o));
 
   // Every cycle of a qualified level follows a high synchronizer sample, and the level
   // holds for as long as the samples stay high.
   assert property (level_o |-> $past(int_sync_o))
   else $error("ivory_int_qualifier: level_o high after a low synchronizer sample");
+  level_c :
+  cover property (level_o);
 
   assert property (level_o && int_sync_o |=> level_o)
   else $error("ivory_int_qualifier: level_o fell while the pin stayed high");
+  level_held_c :
+  cover property (level_o && int_sync_o);
 
   // A qualify pulse follows exactly GlitchCycles consecutive high samples: the counter had
   // counted GlitchCycles - 1 and the last sample was high.
@@ -139,20 +149,29 @@ module ivory_int_qualifier
   // up to saturation.
   assert property (!int_sync_o |=> run_count_q == '0)
   else $error("ivory_int_qualifier: a low sample did not clear the run counter");
+  low_sample_c :
+  cover property (!int_sync_o);
 
   logic run_counting;
   assign run_counting = int_sync_o && (run_count_q != RunCountFull);
 
   assert property (run_counting |=> run_count_q == $past(run_count_q) + RunCountStep)
   else $error("ivory_int_qualifier: a high sample did not advance the run counter");
+  run_counting_c :
+  cover property (run_counting);
 
   // A run of GlitchCycles high samples that starts after a low one always qualifies.
   assert property (!int_sync_o ##1 int_sync_o [* GlitchCycles] |=> qualify_o)
   else $error("ivory_int_qualifier: glitch_cycles high samples did not qualify");
+  full_run_c :
+  cover property (!int_sync_o ##1 int_sync_o [* GlitchCycles]);
 
   // The timestamp changes only with a qualify pulse.
   assert property (!qualify_o |=> qualify_o || $stable(timestamp_o))
   else $error("ivory_int_qualifier: timestamp_o changed without a qualify pulse");
+  no_qualify_c :
+  cover property (!qualify_o);
+`endif
 `endif
 
 endmodule
