@@ -299,22 +299,258 @@ module ivory_spi3w_engine
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------------------------
-  // Assertions
+  // Assertions. A port-level monitor (outputs one cycle back, counters of requests, responses,
+  // SCLK edges and nCS-high cycles) is shared by two forms of each bus property: under FORMAL
+  // the one-expression form the formal tools prove, otherwise concurrent SVA for simulation.
   // ---------------------------------------------------------------------------------------------
 
-  logic any_cs_low;
-  logic read_data_phase;
+  // Longest nCS-low time: lead, every bit of the longest transfer, lag (684 cycles at H = 6).
+  // The response of a request comes in the first nCS-high cycle after it, at the latest this
+  // many cycles after the cycle that follows the accepting edge.
+  localparam int unsigned NcsLowMax = LeadCycles + FrameBits * 2 * HalfPeriod + LagCycles;
+  localparam int unsigned MonGapW = $clog2(GapCycles + 1);
+  localparam int unsigned MonRiseW = $clog2(CmdBits + 1);
+  localparam int unsigned MonBusyW = $clog2(NcsLowMax + 2);
+  // Requests and responses are counted modulo 4: enough to tell none or one outstanding from
+  // a second accept or a response without a request.
+  localparam int unsigned MonCountW = 2;
+  localparam logic [MonGapW-1:0] MonGapFull = MonGapW'(GapCycles);
+  localparam logic [MonGapW-1:0] MonGapStep = MonGapW'(1);
+  localparam logic [MonRiseW-1:0] MonRiseFull = MonRiseW'(CmdBits);
+  localparam logic [MonRiseW-1:0] MonRiseStep = MonRiseW'(1);
+  localparam logic [MonBusyW-1:0] MonBusyDue = MonBusyW'(NcsLowMax);
+  localparam logic [MonBusyW-1:0] MonBusyFull = MonBusyW'(NcsLowMax + 1);
+  localparam logic [MonBusyW-1:0] MonBusyStep = MonBusyW'(1);
+  localparam logic [MonCountW-1:0] MonCountStep = MonCountW'(1);
+  localparam logic [MonCountW-1:0] MonCountOne = MonCountW'(1);
+  localparam logic [NumSensors-1:0] CsLowStep = NumSensors'(1);
+
+  logic                  any_cs_low;
+  logic [NumSensors-1:0] cs_low_mask;
+  logic                  one_cs_low;
+  logic                  ncs_fall;
+  logic                  sclk_moved;
+  logic                  sclk_rise;
+  logic                  mon_accept;
+  logic                  mon_in_read_data;
+  logic [ MonCountW-1:0] mon_outstanding;
+  logic                  mon_sclk_q;  // sclk_o one cycle back
+  logic                  mon_cs_low_q;  // any_cs_low one cycle back
+  logic [   MonGapW-1:0] mon_high_cycles_q;  // all-nCS-high cycles before this one, saturating
+  logic [  MonRiseW-1:0] mon_rises_q;  // rising SCLK edges of this transfer so far, saturating
+  logic                  mon_read_q;  // read flag of the last accepted request
+  logic [SensorIdxW-1:0] mon_sensor_q;  // sensor index of the last accepted request
+  logic [ MonCountW-1:0] mon_accepted_q;
+  logic [ MonCountW-1:0] mon_responded_q;
+  logic [  MonBusyW-1:0] mon_busy_q;  // cycles since the last accepting edge, minus one
+  logic                  read_data_phase;
+
+  assign any_cs_low = !(&ncs_o);
+  assign cs_low_mask = ~ncs_o;
+  // $onehot0 of the low nCS lines, in a form the formal front end reads.
+  assign one_cs_low = (cs_low_mask & (cs_low_mask - CsLowStep)) == '0;
+  assign ncs_fall = any_cs_low && !mon_cs_low_q;
+  assign sclk_moved = sclk_o != mon_sclk_q;
+  assign sclk_rise = sclk_o && !mon_sclk_q;
+  assign mon_accept = req_valid_i && req_ready_o;
+  assign mon_outstanding = mon_accepted_q - mon_responded_q;
+  // A read's data phase as seen on the pins: from the cycle after the 8th rising SCLK edge of
+  // the transfer until nCS rises.
+  assign mon_in_read_data = any_cs_low && mon_read_q && (mon_rises_q == MonRiseFull);
+  // From one cycle after the 8th rising edge of a read to nCS rising, from the engine's state.
+  assign read_data_phase = rsp_q.read && (((wire_byte != '0) &&
+      ((state_q == StLow) || (state_q == StHigh) || (state_q == StLag))) ||
+      ((state_q == StHigh) && (bit_idx_q == CmdLastBit) && (phase_cnt_q != '0)));
+
+  // The monitor resets with the engine: a reset ends every transfer and every request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_sclk_q        <= 1'b1;
+      mon_cs_low_q      <= 1'b0;
+      mon_high_cycles_q <= '0;
+      mon_rises_q       <= '0;
+      mon_read_q        <= 1'b0;
+      mon_sensor_q      <= '0;
+      mon_accepted_q    <= '0;
+      mon_responded_q   <= '0;
+      mon_busy_q        <= '0;
+    end else begin
+      mon_sclk_q   <= sclk_o;
+      mon_cs_low_q <= any_cs_low;
+      if (any_cs_low) begin
+        mon_high_cycles_q <= '0;
+      end else if (mon_high_cycles_q != MonGapFull) begin
+        mon_high_cycles_q <= mon_high_cycles_q + MonGapStep;
+      end
+      if (!any_cs_low) begin
+        mon_rises_q <= '0;
+      end else if (sclk_rise && (mon_rises_q != MonRiseFull)) begin
+        mon_rises_q <= mon_rises_q + MonRiseStep;
+      end
+      if (mon_accept) begin
+        mon_read_q     <= req_i.cmd.read;
+        mon_sensor_q   <= req_i.sensor;
+        mon_accepted_q <= mon_accepted_q + MonCountStep;
+        mon_busy_q     <= '0;
+      end else if (mon_busy_q != MonBusyFull) begin
+        mon_busy_q <= mon_busy_q + MonBusyStep;
+      end
+      if (rsp_valid_o) begin
+        mon_responded_q <= mon_responded_q + MonCountStep;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Bus properties, proved by tests/accel_seq/formal/formal_spi3w_engine.sby; each is the
+  // concurrent property of the same label below, with the implication written out. The
+  // formal model samples the reset once per cycle, so these hold from the first cycle after
+  // it (the simulation checks skip that cycle, for resets shorter than a clock period).
+
+  // At most one nCS low.
+  ncs_one_low_f :
+  assert property (@(posedge clk_i) !rst_ni || one_cs_low);
+
+  // SCLK moves only while an nCS is low, in this cycle and the one before.
+  sclk_in_transfer_f :
+  assert property (@(posedge clk_i) !rst_ni || !sclk_moved || (any_cs_low && mon_cs_low_q));
+
+  // The master never drives SDIO in a read's data phase.
+  sdio_off_in_read_f :
+  assert property (@(posedge clk_i) !rst_ni || !mon_in_read_data || !sdio_oe_o);
+
+  // At least 2H cycles with every nCS high before any nCS falls, also after a reset.
+  ncs_gap_f :
+  assert property (@(posedge clk_i) !rst_ni || !ncs_fall || (mon_high_cycles_q == MonGapFull));
+
+  // Accepted requests minus responses is 0 or 1; a response needs an outstanding request
+  // and carries its sensor index and read flag; it comes within NcsLowMax + 1 cycles.
+  rsp_outstanding_f :
+  assert property (@(posedge clk_i) !rst_ni || (mon_outstanding <= MonCountOne));
+
+  rsp_matches_request_f :
+  assert property (@(posedge clk_i) !rst_ni || !rsp_valid_o || ((mon_outstanding == MonCountOne)
+      && (rsp_o.sensor == mon_sensor_q) && (rsp_o.read == mon_read_q)));
+
+  rsp_in_time_f :
+  assert property (@(posedge clk_i) !rst_ni || (mon_outstanding == '0) ||
+      (mon_busy_q <= MonBusyDue));
+
+  // Strengthening invariants for the induction: they tie the monitor to the engine's state
+  // (the timing of section 4.2 as the engine counts it), so that the properties above are
+  // inductive at a small depth. They are checked as assertions too, not assumed.
+  localparam int unsigned BitCycles = 2 * HalfPeriod;
+  logic        inv_in_transfer;
+  logic        inv_rsp_cycle;
+  int unsigned inv_bit;
+  int unsigned inv_phase;
+  int unsigned inv_rises;
+  int unsigned inv_busy;
+  logic        inv_phase_legal;
+
+  assign inv_in_transfer = (state_q == StLead) || (state_q == StLow) || (state_q == StHigh) ||
+      (state_q == StLag);
+  assign inv_rsp_cycle = (state_q == StGap) && (phase_cnt_q == '0) && rsp_valid_q;
+  assign inv_bit = 32'(bit_idx_q);
+  assign inv_phase = 32'(phase_cnt_q);
+
+  always_comb begin
+    inv_phase_legal = 1'b1;
+    inv_rises       = 0;
+    inv_busy        = 0;
+    unique case (state_q)
+      StGap:   inv_phase_legal = phase_cnt_q <= GapLast;
+      StIdle:  inv_phase_legal = 1'b1;
+      StLead: begin
+        inv_phase_legal = phase_cnt_q <= LeadLast;
+        inv_busy        = inv_phase;
+      end
+      StLow: begin
+        inv_phase_legal = phase_cnt_q <= HalfPeriodLast;
+        inv_rises       = inv_bit;
+        inv_busy        = HalfPeriod + BitCycles * inv_bit + inv_phase;
+      end
+      StHigh: begin
+        inv_phase_legal = phase_cnt_q <= HalfPeriodLast;
+        inv_rises       = (phase_cnt_q == '0) ? inv_bit : inv_bit + 1;
+        inv_busy        = BitCycles + BitCycles * inv_bit + inv_phase;
+      end
+      StLag: begin
+        inv_phase_legal = phase_cnt_q <= LagLast;
+        inv_rises       = inv_bit + 1;
+        inv_busy        = BitCycles + BitCycles * inv_bit + HalfPeriod + inv_phase;
+      end
+      default: inv_phase_legal = 1'b0;
+    endcase
+    if (inv_rises > CmdBits) begin
+      inv_rises = CmdBits;
+    end
+  end
+
+  inv_state_f :
+  assert property (@(posedge clk_i) !rst_ni || inv_phase_legal);
+
+  inv_ready_f :
+  assert property (@(posedge clk_i) !rst_ni || (req_ready_o == (state_q == StIdle)));
+
+  inv_rsp_valid_f :
+  assert property (@(posedge clk_i) !rst_ni || !rsp_valid_q ||
+      ((state_q == StGap) && (phase_cnt_q == '0)));
+
+  inv_bits_f :
+  assert property (@(posedge clk_i) !rst_ni || !inv_in_transfer || ((32'(nbytes_q) >= 1) &&
+      (32'(nbytes_q) <= MaxBurstBytes) && (wire_byte <= nbytes_q) &&
+      ((state_q != StLead) || (bit_idx_q == '0)) && ((state_q != StLag) || last_bit)));
+
+  inv_ncs_f :
+  assert property (@(posedge clk_i) !rst_ni || (inv_in_transfer ? ((32'(rsp_q.sensor) <
+      NumSensors) && (ncs_q == ~(NumSensors'(1) << rsp_q.sensor))) : (ncs_q == '1)));
+
+  inv_sclk_f :
+  assert property (@(posedge clk_i) !rst_ni || (sclk_q == (state_q != StLow)));
+
+  inv_mon_sclk_f :
+  assert property (@(posedge clk_i) !rst_ni || (mon_sclk_q == !(((state_q == StLow) &&
+      (phase_cnt_q != '0)) || ((state_q == StHigh) && (phase_cnt_q == '0)))));
+
+  inv_mon_cs_f :
+  assert property (@(posedge clk_i) !rst_ni || (mon_cs_low_q == ((inv_in_transfer &&
+      !((state_q == StLead) && (phase_cnt_q == '0))) || inv_rsp_cycle)));
+
+  inv_mon_gap_f :
+  assert property (@(posedge clk_i) !rst_ni ||
+      ((mon_high_cycles_q <= MonGapFull) && ((state_q != StGap) ||
+      (32'(mon_high_cycles_q) == inv_phase)) &&
+      ((state_q != StIdle) || (32'(mon_high_cycles_q) >= GapCycles - 1)) &&
+      ((state_q != StLead) || (phase_cnt_q != '0) || (mon_high_cycles_q == MonGapFull))));
+
+  inv_mon_outstanding_f :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (mon_outstanding == ((inv_in_transfer || inv_rsp_cycle) ? MonCountOne : '0)));
+
+  inv_mon_request_f :
+  assert property (@(posedge clk_i) !rst_ni || !(inv_in_transfer || inv_rsp_cycle) ||
+      ((mon_sensor_q == rsp_q.sensor) && (mon_read_q == rsp_q.read)));
+
+  inv_mon_rises_f :
+  assert property (@(posedge clk_i) !rst_ni || !inv_in_transfer || (32'(mon_rises_q) == inv_rises));
+
+  inv_mon_busy_f :
+  assert property (@(posedge clk_i) !rst_ni || !inv_in_transfer || (32'(mon_busy_q) == inv_busy));
+
+  inv_mon_busy_rsp_f :
+  assert property (@(posedge clk_i) !rst_ni || !inv_rsp_cycle ||
+      (32'(mon_busy_q) == BitCycles * (inv_bit + 2)));
+
+  inv_sdio_released_f :
+  assert property (@(posedge clk_i) !rst_ni || !read_data_phase || !sdio_oe_q);
+`else
   logic after_reset_q;
   logic checks_off;
   logic req_in_range;
 
-  assign any_cs_low = !(&ncs_o);
   assign req_in_range = (32'(req_i.cmd.nbytes) >= 1) && (32'(req_i.cmd.nbytes) <= MaxBurstBytes) &&
       (32'(req_i.sensor) < NumSensors);
-  // From one cycle after the 8th rising edge of a read to nCS rising.
-  assign read_data_phase = rsp_q.read && (((wire_byte != '0) &&
-      ((state_q == StLow) || (state_q == StHigh) || (state_q == StLag))) ||
-      ((state_q == StHigh) && (bit_idx_q == CmdLastBit) && (phase_cnt_q != '0)));
 
   // High in the first cycle after any reset, even one shorter than a clock period that no
   // edge samples: it cancels checks that were running when the reset cut the transfer.
@@ -329,100 +565,161 @@ module ivory_spi3w_engine
   // The reset is read by the assertions' disable iff only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
   assign checks_off = !rst_ni || after_reset_q;
+  // verilator lint_on SYNCASYNCNET
 
-  // Requester error: an accepted request names a sensor on the bus and 1..MaxBurstBytes bytes.
-  assert property (@(posedge clk_i) disable iff (checks_off) accept |-> req_in_range)
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (checks_off);
+  // verilator lint_on SYNCASYNCNET
+
+  // Requester error: an accepted request names a sensor on the bus and 1..MaxBurstBytes bytes
+  // (an assumption of the formal harness).
+  request_in_range_a :
+  assert property (accept |-> req_in_range)
   else
     $error(
         "ivory_spi3w_engine: request out of range (sensor %0d, %0d bytes)",
         req_i.sensor,
         req_i.cmd.nbytes
     );
+  accept_c :
+  cover property (accept);
 
   // The requester holds its request while it waits.
-  assert property (@(posedge clk_i) disable iff (checks_off) req_valid_i && !req_ready_o |=>
-      req_valid_i && $stable(
-      req_i
-  ))
+  request_held_a :
+  assert property (req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
   else $error("ivory_spi3w_engine: request withdrawn or changed before it was accepted");
+  request_waits_c :
+  cover property (req_valid_i && !req_ready_o);
 
   // At most one sensor selected.
-  assert property (@(posedge clk_i) disable iff (checks_off) $onehot0(~ncs_o))
+  ncs_one_low_a :
+  assert property (one_cs_low)
   else $error("ivory_spi3w_engine: more than one nCS low");
 
   // SCLK moves only inside a transfer, and idles high.
-  assert property (@(posedge clk_i) disable iff (checks_off) !$stable(
-      sclk_o
-  ) |-> any_cs_low && $past(
-      any_cs_low
-  ))
+  sclk_in_transfer_a :
+  assert property (sclk_moved |-> any_cs_low && mon_cs_low_q)
   else $error("ivory_spi3w_engine: SCLK toggled with every nCS high");
+  sclk_moved_c :
+  cover property (sclk_moved);
 
-  assert property (@(posedge clk_i) disable iff (checks_off) !any_cs_low |-> sclk_o && !sdio_oe_o)
+  bus_idle_a :
+  assert property (!any_cs_low |-> sclk_o && !sdio_oe_o)
   else $error("ivory_spi3w_engine: bus not idle (SCLK high, SDIO released) with every nCS high");
+  bus_idle_c :
+  cover property (!any_cs_low);
 
   // No accept while a transfer runs.
-  assert property (@(posedge clk_i) disable iff (checks_off) any_cs_low |-> !req_ready_o)
+  no_ready_in_transfer_a :
+  assert property (any_cs_low |-> !req_ready_o)
   else $error("ivory_spi3w_engine: ready during a transfer");
+  in_transfer_c :
+  cover property (any_cs_low);
 
   // Lead: nCS falls with SCLK high and stays so for H cycles before the first falling edge.
-  assert property (@(posedge clk_i) disable iff (checks_off) $rose(
-      any_cs_low
-  ) |-> (any_cs_low && sclk_o && sdio_oe_o) [* LeadCycles] ##1 !sclk_o)
+  lead_a :
+  assert property (ncs_fall |-> (any_cs_low && sclk_o && sdio_oe_o) [* LeadCycles] ##1 !sclk_o)
   else $error("ivory_spi3w_engine: lead is not H cycles");
+  ncs_fall_c :
+  cover property (ncs_fall);
 
   // Every low phase is exactly H cycles and ends in a rising edge.
-  assert property (@(posedge clk_i) disable iff (checks_off) $fell(
-      sclk_o
-  ) |-> (!sclk_o && any_cs_low) [* HalfPeriod] ##1 sclk_o)
+  sclk_low_phase_a :
+  assert property ($fell(sclk_o) |-> (!sclk_o && any_cs_low) [* HalfPeriod] ##1 sclk_o)
   else $error("ivory_spi3w_engine: SCLK low phase is not H cycles");
+  sclk_fall_c :
+  cover property ($fell(sclk_o));
 
   // Every high phase but the last is exactly H cycles.
-  assert property (@(posedge clk_i) disable iff (checks_off) $rose(
-      sclk_o
-  ) && !last_bit |-> (sclk_o && any_cs_low) [* HalfPeriod] ##1 !sclk_o)
+  sclk_high_phase_a :
+  assert property (sclk_rise && !last_bit |-> (sclk_o && any_cs_low) [* HalfPeriod] ##1 !sclk_o)
   else $error("ivory_spi3w_engine: SCLK high phase is not H cycles");
+  sclk_rise_c :
+  cover property (sclk_rise && !last_bit);
 
   // After the last rising edge: its high phase H, then the lag H, then nCS rises.
-  assert property (@(posedge clk_i) disable iff (checks_off) $rose(
-      sclk_o
-  ) && last_bit |-> (sclk_o && any_cs_low) [* (HalfPeriod + LagCycles)] ##1 !any_cs_low)
+  last_bit_lag_a :
+  assert property (sclk_rise && last_bit |->
+      (sclk_o && any_cs_low) [* (HalfPeriod + LagCycles)] ##1 !any_cs_low)
   else $error("ivory_spi3w_engine: nCS does not rise 2H cycles after the last rising edge");
+  sclk_last_rise_c :
+  cover property (sclk_rise && last_bit);
 
-  // Gap: every nCS stays high for at least 2H cycles between transfers.
-  assert property (@(posedge clk_i) disable iff (checks_off) $fell(
-      any_cs_low
-  ) |-> (!any_cs_low) [* GapCycles])
+  // Gap: every nCS stays high for at least 2H cycles between transfers, and after a reset.
+  ncs_gap_a :
+  assert property (ncs_fall |-> mon_high_cycles_q == MonGapFull)
   else $error("ivory_spi3w_engine: gap between transfers shorter than 2H cycles");
+
+  gap_after_transfer_a :
+  assert property ($fell(any_cs_low) |-> (!any_cs_low) [* GapCycles])
+  else $error("ivory_spi3w_engine: gap between transfers shorter than 2H cycles");
+  ncs_rise_c :
+  cover property ($fell(any_cs_low));
 
   // Turnaround: the master still drives at the 8th rising edge of a read and lets go one
   // cycle later...
-  assert property (@(posedge clk_i) disable iff (checks_off) $rose(
-      sclk_o
-  ) && rsp_q.read && (bit_idx_q == CmdLastBit) |-> sdio_oe_o ##1 !sdio_oe_o)
+  turnaround_a :
+  assert property (sclk_rise && rsp_q.read && (bit_idx_q == CmdLastBit) |->
+      sdio_oe_o ##1 !sdio_oe_o)
   else $error("ivory_spi3w_engine: SDIO not released one cycle after the 8th rising edge");
+  turnaround_c :
+  cover property (sclk_rise && rsp_q.read && (bit_idx_q == CmdLastBit));
 
-  // ...stays low through the whole data phase, and is high throughout a write.
-  assert property (@(posedge clk_i) disable iff (checks_off) read_data_phase |-> !sdio_oe_o)
+  // ...stays low through the whole data phase (by the pins and by the engine's state), and
+  // is high throughout a write.
+  sdio_off_in_read_a :
+  assert property (mon_in_read_data |-> !sdio_oe_o)
+  else $error("ivory_spi3w_engine: SDIO driven in a read's data phase (8 rising edges seen)");
+  read_data_c :
+  cover property (mon_in_read_data);
+
+  read_data_phase_a :
+  assert property (read_data_phase |-> !sdio_oe_o)
   else $error("ivory_spi3w_engine: SDIO driven in a read's data phase");
+  read_data_phase_c :
+  cover property (read_data_phase);
 
-  assert property (@(posedge clk_i) disable iff (checks_off) any_cs_low && !rsp_q.read |->
-      sdio_oe_o)
+  sdio_on_in_write_a :
+  assert property (any_cs_low && !rsp_q.read |-> sdio_oe_o)
   else $error("ivory_spi3w_engine: SDIO not driven during a write");
+  write_transfer_c :
+  cover property (any_cs_low && !rsp_q.read);
 
   // One response per transfer, for one cycle, exactly when nCS rises at its end.
-  assert property (@(posedge clk_i) disable iff (checks_off) rsp_valid_o |-> $fell(any_cs_low))
+  rsp_at_end_a :
+  assert property (rsp_valid_o |-> $fell(any_cs_low))
   else $error("ivory_spi3w_engine: response outside the end of a transfer");
+  rsp_c :
+  cover property (rsp_valid_o);
 
-  assert property (@(posedge clk_i) disable iff (checks_off) $fell(any_cs_low) |-> rsp_valid_o)
+  end_has_rsp_a :
+  assert property ($fell(any_cs_low) |-> rsp_valid_o)
   else $error("ivory_spi3w_engine: transfer ended without a response");
 
-  assert property (@(posedge clk_i) disable iff (checks_off) accept |=> any_cs_low || (32'(
-      rsp_o.sensor
-  ) >= NumSensors))
+  accept_starts_a :
+  assert property (accept |=> any_cs_low || (32'(rsp_o.sensor) >= NumSensors))
   else $error("ivory_spi3w_engine: accepted request did not start a transfer");
 
-  // verilator lint_on SYNCASYNCNET
+  // Accepted requests minus responses is 0 or 1; a response needs an outstanding request
+  // and carries its sensor index and read flag; it comes within NcsLowMax + 1 cycles.
+  rsp_outstanding_a :
+  assert property (mon_outstanding <= MonCountOne)
+  else $error("ivory_spi3w_engine: more than one request outstanding, or a response too many");
+
+  rsp_matches_request_a :
+  assert property (rsp_valid_o |->
+      (mon_outstanding == MonCountOne) && (rsp_o.sensor == mon_sensor_q) &&
+      (rsp_o.read == mon_read_q))
+  else $error("ivory_spi3w_engine: response without its request, or for another sensor");
+
+  rsp_in_time_a :
+  assert property (mon_outstanding != '0 |-> mon_busy_q <= MonBusyDue)
+  else $error("ivory_spi3w_engine: no response %0d cycles after the request", NcsLowMax + 1);
+  outstanding_c :
+  cover property (mon_outstanding != '0);
+`endif
 `endif
 
 endmodule
