@@ -119,3 +119,13 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# ---- formal: every tests/*/formal/*.sby proved by SymbiYosys in prove mode (build/formal) ----
+FORMAL_SBY  := $(sort $(wildcard tests/*/formal/*.sby))
+FORMAL_JOBS ?= $(NPROC)
+
+.PHONY: formal
+formal:
+	@$(call need,sby)
+	$(PYTHON) tests/accel_seq/formal/run_formal.py --jobs $(FORMAL_JOBS) --build $(BUILD)/formal \
+	  $(FORMAL_SBY)
