@@ -556,6 +556,61 @@ latency: one sensor, four and eight together         top level
 NUM_SENSORS = 1 and 8                                top level (wrapper tops)
 ===================================================  =========================================
 
+14.1 Formal properties
+----------------------
+
+``make formal`` runs every ``tests/*/formal/*.sby`` with SymbiYosys (``read_slang``,
+prove mode) and fails unless each proof ends in PASS; a bounded (BMC-only), undecided or
+timed-out run fails. The harness tops ``tests/accel_seq/formal/formal_*.sv`` instantiate
+one unit and hold its input assumptions. The properties sit in the unit's assertion
+section on a port-level monitor (outputs one cycle back, counts of requests, responses,
+pushes and pops, SCLK edges, nCS-high cycles). Under ``FORMAL`` each is written as one
+clocked expression (label ``*_f``); the same property is concurrent SVA (label ``*_a``)
+in every Verilator run of the unit. The ``inv_*_f`` assertions are strengthening
+invariants on the unit's internal state that make the properties inductive at a small
+depth; they are proved with the rest, not assumed.
+
+Engine harness: the default configuration (4 sensors, SCLK_DIV 12); reset in the first
+cycle and free after it; every input free, except that an accepted request names a
+sensor below NUM_SENSORS and 1..6 bytes. FIFO harness: default depth 16; reset in the
+first cycle and free after it; pushes, beats and tready free, except that a pushed beat
+has its reserved fields and flag bits 7:5 zero and DROP clear, as the frame builder makes
+it.
+
+=================  ==========================================================  ====================  ==============
+unit               property                                                    how proved            configuration
+=================  ==========================================================  ====================  ==============
+spi3w_engine       at most one nCS low                                         k-induction, depth 4  default
+spi3w_engine       SCLK changes only with an nCS low in that cycle and the     k-induction, depth 4  default
+                   one before
+spi3w_engine       SDIO enable low from the cycle after the 8th rising SCLK    k-induction, depth 4  default
+                   edge of a read until nCS rises
+spi3w_engine       at least 2H cycles with every nCS high before an nCS        k-induction, depth 4  default
+                   falls, also the first after reset
+spi3w_engine       accepted requests minus responses is 0 or 1                 k-induction, depth 4  default
+spi3w_engine       a response only with a request outstanding, with that       k-induction, depth 4  default
+                   request's sensor index and read flag
+spi3w_engine       the response at most 685 cycles after the accepting edge    k-induction, depth 4  default
+                   (H + 56 x 2H + H of nCS low, then nCS rises)
+sync_cell          q_o is d_i of two edges back (the SDIO synchronizer)        k-induction, depth 4  default
+stream_fifo        level_o never above FIFO_DEPTH                              k-induction, depth 4  depth 16
+stream_fifo        level_o is the accepted pushes less the pops (modulo 64)    k-induction, depth 4  depth 16
+stream_fifo        tvalid high exactly when level_o is not zero                k-induction, depth 4  depth 16
+stream_fifo        tvalid never falls and tdata never changes while tvalid     k-induction, depth 4  depth 16
+                   is high and tready low
+stream_fifo        two tokens (push numbers chosen by ``anyconst``): the pop   k-induction, depth 4  depth 16
+                   of a token's number takes that token's beat, unchanged: in
+                   order, none lost, repeated or overwritten
+stream_fifo        the pop of a token's number has DROP set exactly when a     k-induction, depth 4  depth 16
+                   push was refused between the previous accepted push and
+                   the token's
+ram_1r1w           write and read addresses below DEPTH (inside the FIFO)      k-induction, depth 4  depth 16
+=================  ==========================================================  ====================  ==============
+
+In simulation the two token numbers are drawn from the run's seed and repeat every 64
+pushes, so a run checks a sample of the beats this way; the FIFO unit tests compare every
+beat with the model.
+
 15. Known issues
 ================
 
