@@ -432,13 +432,17 @@ module ivory_stream_fifo
 
   // Strengthening invariants for the induction: where each beat sits (out_q, then next_q or
   // the RAM read register, then the RAM from the read address on), that each token's beat
-  // sits at its place in that order, and that the DROP flag due matches the FIFO's. They tie
-  // the port-level monitor to the FIFO's storage and are checked as assertions, not assumed.
-  logic [MonIdxW-1:0] token_a_pos;  // beats ahead of token A
-  logic [MonIdxW-1:0] token_b_pos;
-  logic [  BeatW-1:0] token_a_stored;
-  logic [  BeatW-1:0] token_b_stored;
-  logic               inv_ram_addr;
+  // sits at its place in that order, in its stored form, and that the DROP flag due matches
+  // the FIFO's. They tie the port-level monitor to the FIFO's storage and are checked as
+  // assertions, not assumed.
+  logic          [MonIdxW-1:0] token_a_pos;  // beats ahead of token A
+  logic          [MonIdxW-1:0] token_b_pos;
+  sample_store_t               token_a_stored;  // what the FIFO holds at token A's place
+  sample_store_t               token_b_stored;
+  logic                        inv_ram_addr;
+  int unsigned                 ram_end;  // RAM index after the last beat held
+  logic                        token_a_in_place;  // token A's beat sits at its place, unchanged
+  logic                        token_b_in_place;
 
   function automatic int unsigned ram_index(input int unsigned offset);
     return (32'(rd_addr_q) + offset) % RamDepth;
@@ -446,9 +450,12 @@ module ivory_stream_fifo
 
   assign token_a_pos = token_a_idx - mon_popped_q;
   assign token_b_pos = token_b_idx - mon_popped_q;
-  assign inv_ram_addr = (32'(rd_addr_q) < RamDepth) && (32'(wr_addr_q) < RamDepth) && (ram_index(
-      32'(ram_count_q)
-  ) == 32'(wr_addr_q));
+  assign ram_end = ram_index(32'(ram_count_q));
+  assign inv_ram_addr = (32'(rd_addr_q) < RamDepth) && (32'(wr_addr_q) < RamDepth) &&
+      (ram_end == 32'(wr_addr_q));
+
+  assign token_a_in_place = store_to_beat(token_a_stored) == token_a_beat_q;
+  assign token_b_in_place = store_to_beat(token_b_stored) == token_b_beat_q;
 
   always_comb begin
     if (token_a_pos == '0) begin
@@ -456,14 +463,14 @@ module ivory_stream_fifo
     end else if (token_a_pos == MonIdxStep) begin
       token_a_stored = next_valid_q ? next_q : ram_rd_data;
     end else begin
-      token_a_stored = u_ram.mem_view[ram_index(32'(token_a_pos)-RegBeats)*BeatW+:BeatW];
+      token_a_stored = u_ram.mem_view[ram_index(32'(token_a_pos)-RegBeats)*StoreW+:StoreW];
     end
     if (token_b_pos == '0) begin
       token_b_stored = out_q;
     end else if (token_b_pos == MonIdxStep) begin
       token_b_stored = next_valid_q ? next_q : ram_rd_data;
     end else begin
-      token_b_stored = u_ram.mem_view[ram_index(32'(token_b_pos)-RegBeats)*BeatW+:BeatW];
+      token_b_stored = u_ram.mem_view[ram_index(32'(token_b_pos)-RegBeats)*StoreW+:StoreW];
     end
   end
 
@@ -483,11 +490,11 @@ module ivory_stream_fifo
 
   inv_token_a_f :
   assert property (@(posedge clk_i) !rst_ni || ((token_a_in_q == (token_a_pos < MonIdxW'(level_q)))
-      && (!token_a_in_q || (token_a_stored == BeatW'(token_a_beat_q)))));
+      && (!token_a_in_q || token_a_in_place)));
 
   inv_token_b_f :
   assert property (@(posedge clk_i) !rst_ni || ((token_b_in_q == (token_b_pos < MonIdxW'(level_q)))
-      && (!token_b_in_q || (token_b_stored == BeatW'(token_b_beat_q)))));
+      && (!token_b_in_q || token_b_in_place)));
 `else
   // The level due after this cycle, from the ports.
   int unsigned push_stored;
