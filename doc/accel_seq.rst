@@ -655,7 +655,13 @@ stream_fifo        the pop of a token's number has DROP set exactly when a     k
                    push was refused between the previous accepted push and
                    the token's
 ram_1r1w           write and read addresses below DEPTH (inside the FIFO)      k-induction, depth 4  depth 16
+stream_fifo        every FIFO row above, a second proof                        k-induction, depth 4  depth 2
 =================  ==========================================================  ====================  ==============
+
+The depth-2 proof covers the smallest FIFO, whose two beats both sit in the output
+register pair and whose RAM is never written. The engine's properties need an induction
+depth of at least 3 (the SDIO synchronizer's history), the FIFO's less; every proof runs
+at depth 4.
 
 In simulation the two token numbers are drawn from the run's seed and repeat every 64
 pushes, so a run checks a sample of the beats this way; the FIFO unit tests compare every
