@@ -660,8 +660,8 @@ stream_fifo        every FIFO row above, a second proof                        k
 
 The depth-2 proof covers the smallest FIFO, whose two beats both sit in the output
 register pair and whose RAM is never written. The engine's properties need an induction
-depth of at least 3 (the SDIO synchronizer's history), the FIFO's less; every proof runs
-at depth 4.
+depth of at least 3 (the SDIO synchronizer's history), the FIFO's at least 2; every proof
+runs at depth 4.
 
 In simulation the two token numbers are drawn from the run's seed and repeat every 64
 pushes, so a run checks a sample of the beats this way; the FIFO unit tests compare every
