@@ -15,21 +15,21 @@ ivory-accel: DS1626 3-wire thermometer controller
 ===========
 
 The controller runs one DS1626 digital thermometer on its 3-wire bus (RST, CLK and a
-bidirectional DQ; not SPI). After reset it reads the part's configuration register, TH
-and TL, writes each one only when it differs from the register block's value (the
-part keeps them in EEPROM, so a restart does not wear it), waits out the EEPROM write
-and reads every written value back. It then issues Start Convert T (continuous
-conversion, 12-bit, CPU mode) and reads the temperature every ``sample_cycles`` on
-``timebase_i``. Every reading becomes one 64-bit AXI4-Stream beat and is followed by a
-configuration read that detects a part that lost its setup. Limit registers with
-hysteresis drive ``over_temp_o`` and ``under_temp_o``. An AXI4-Lite slave holds shadow
-copies of the settings, applied only between transfers, and reports the last reading,
-minimum and maximum, status, counters and an interrupt.
+bidirectional DQ; not SPI). After reset it reads the part's configuration register, TH and
+TL, writes each one only when it differs from the register block's value (the part keeps
+them in EEPROM, so a restart does not wear it), waits out the EEPROM write and reads every
+written value back. It then issues Start Convert T (continuous conversion, CPU mode, the
+resolution set in CONFIG, 12 bits by default) and reads the temperature every
+``sample_cycles`` on ``timebase_i``. Every reading becomes one 64-bit AXI4-Stream beat and
+is followed by a configuration read that detects a part that lost its setup. Limit
+registers with hysteresis drive ``over_temp_o`` and ``under_temp_o``. An AXI4-Lite slave
+holds shadow copies of the settings, applied only between transfers, and reports the last
+reading, minimum and maximum, status, counters and an interrupt.
 
 The reference is the DS1626/DS1726 data sheet ("High-Precision 3-Wire Digital
 Thermometer and Thermostat"): sections 3-Wire Serial Data Bus, Command Set,
-Configuration Register, Operation—Measuring Temperature, AC Electrical
-Characteristics and EEPROM AC Electrical Characteristics.
+Configuration Register, Operation—Measuring Temperature, Operation—Thermostat Function,
+AC Electrical Characteristics and EEPROM AC Electrical Characteristics.
 
 ::
 
@@ -103,10 +103,11 @@ field                   default      legal range                 meaning
                                                                  (50: 1 MHz)
 ``sample_cycles``       37,500,000   64 x ``clk_div`` .. 2^30    cycles between readings (750 ms,
                                                                  the 12-bit conversion time tTC)
-``eeprom_wait_cycles``  500,000      1 .. 2^26                   wait after an EEPROM write, and
-                                                                 after reset (10 ms, the data
+``eeprom_wait_cycles``  550,000      1 .. 2^26                   wait after an EEPROM write, and
+                                                                 after reset (11 ms: the data
                                                                  sheet's tWR maximum and its tRI
-                                                                 note after a write)
+                                                                 note after a write, 10 ms, plus
+                                                                 10 % for clock tolerance)
 ``fifo_depth``          4            2 .. 16                     beats held by the stream FIFO
 ======================  ===========  ==========================  ===================================
 
@@ -193,8 +194,9 @@ Read transfer (12-bit data), from the command's last bit:
   at which the part drove it. The engine registers it at the edge that starts cycle
   R_k + 2, before the next falling edge.
 - Response: the engine pulses ``rsp_valid`` in cycle R_(n-1) + 2 of every transfer, with the
-  read bits. The controller takes it in that cycle; its results (beat, alarms, IRQ,
-  registers) show in cycle R_(n-1) + 3.
+  read bits (all zero for a write or command-only transfer: DQ is sampled only in the
+  data phase of a read). The controller takes it in that cycle; its results (beat,
+  alarms, IRQ, registers) show in cycle R_(n-1) + 3.
 - Lag: RST falls H cycles after the last rising edge (the last high phase); the
   controller's DQ enable of a write falls with RST.
 - Gap: RST stays low for at least 2H cycles. A request waiting at the end of the gap
@@ -205,26 +207,28 @@ Read transfer (12-bit data), from the command's last bit:
 4.3 Timing figures (data sheet, AC Electrical Characteristics, VDD 2.7 V to 5.5 V)
 -----------------------------------------------------------------------------------
 
-==============================  ==========  ===============================================
-figure                          data sheet  this design at ``clk_div`` = 50
-==============================  ==========  ===============================================
-fCLK clock frequency            <= 1.75 MHz 1.00 MHz
-tCL, tCH clock low / high time  >= 285 ns   500 ns (H)
-tDC data in to clock setup      >= 35 ns    500 ns (bit set at the falling edge)
-tCDH clock to data in hold      >= 40 ns    500 ns; 80 ns for c7 of a read (release at
-                                            R_7 + 4)
-tCDD clock to data out delay    <= 150 ns   read bits sampled 500 ns after the falling edge
-tCDZ clock high to DQ Hi-Z      <= 50 ns    part side; the controller drives again only
-                                            at the next RST rise, at least 2H later
-tRC RST to clock setup          >= 100 ns   500 ns (lead: RST rise to the first CLK fall)
-tCRH clock to RST hold          >= 40 ns    500 ns (last rising edge to RST fall)
-tRI RST inactive time           >= 125 ns   >= 1,000 ns (gap 2H)
-tRI after an EEPROM write       >= 10 ms    >= 2H + ``eeprom_wait_cycles`` (10.001 ms)
-tRDZ RST low to DQ Hi-Z         <= 50 ns    part side; covered by the gap
-tWR EEPROM write cycle time     <= 10 ms    ``eeprom_wait_cycles`` = 500,000 (10 ms)
-tTC conversion time, 12 bits    <= 750 ms   ``sample_cycles`` = 37,500,000 (750 ms)
-tR, tF clock rise / fall        <= 500 ns   pad and board; not set by the RTL
-==============================  ==========  ===============================================
+==============================  ===========  ===============================================
+figure                          data sheet   this design at ``clk_div`` = 50
+==============================  ===========  ===============================================
+fCLK clock frequency            <= 1.75 MHz  1.00 MHz
+tCL, tCH clock low / high time  >= 285 ns    500 ns (H)
+tDC data in to clock setup      >= 35 ns     500 ns (bit set at the falling edge)
+tCDH clock to data in hold      >= 40 ns     500 ns; 80 ns for c7 of a read (release at
+                                             R_7 + 4)
+tCDD clock to data out delay    <= 150 ns    read bits sampled 500 ns after the falling edge
+tCDZ clock high to DQ Hi-Z      <= 50 ns     part side; the controller drives again only
+                                             at the next RST rise, at least 2H later
+tRC RST to clock setup          >= 100 ns    500 ns (lead: RST rise to the first CLK fall)
+tCRH clock to RST hold          >= 40 ns     500 ns (last rising edge to RST fall)
+tRI RST inactive time           >= 125 ns    >= 1,000 ns (gap 2H)
+tRI after an EEPROM write       >= 10 ms     >= 2H + ``eeprom_wait_cycles`` (11.001 ms)
+tRDZ RST low to DQ Hi-Z         <= 50 ns     part side; covered by the gap
+tWR EEPROM write cycle time     <= 10 ms     ``eeprom_wait_cycles`` = 550,000 (11 ms: 10 %
+                                             margin, so a clock up to 10 % fast still
+                                             waits out tWR)
+tTC conversion time, 12 bits    <= 750 ms    ``sample_cycles`` = 37,500,000 (750 ms)
+tR, tF clock rise / fall        <= 500 ns    pad and board; not set by the RTL
+==============================  ===========  ===============================================
 
 4.4 Reset
 ---------
@@ -256,14 +260,38 @@ Stop Convert T (0x22) and Software POR (0x54) are not issued.
 
 Configuration register (data sheet, Configuration Register): bit 7 DONE, 6 THF, 5 TLF,
 4 NVB, 3 R1, 2 R0, 1 CPU, 0 1SHOT; R1, R0, CPU and 1SHOT are EEPROM, the rest SRAM.
-``ConfigNvMask`` = 0x0F selects the EEPROM bits. The controller writes the byte
-{4'b0000, CONFIG[3:0]} (this clears THF and TLF; DONE and NVB are read only). The reset
-value of CONFIG is 0x0E: R1 = R0 = 1 (12 bits), CPU = 1 (stand-alone mode off),
-1SHOT = 0 (continuous conversion).
+``ConfigNvMask`` = 0x0F selects the EEPROM bits. Only the resolution R1:R0 comes from
+the register block (CONFIG[3:2] of the active copy); CPU and 1SHOT are fixed by the
+block's operation, CPU = 1 (stand-alone mode off) and 1SHOT = 0 (continuous conversion:
+with 1SHOT = 1 every reading after the first would repeat the same conversion). The
+controller's configuration byte is {4'b0000, R1, R0, 1'b1, 1'b0}: 0x0E at 12 bits. It
+writes this byte (this clears THF and TLF; DONE and NVB are read only) and compares the
+part's byte with it under ``ConfigNvMask`` (init and the configuration read after every
+reading).
+
+Resolution (data sheet, Configuration Register) and the TH/TL bits in use (data sheet,
+Operation—Thermostat Function: the part forces TH and TL bits below the resolution to
+zero, whatever was written):
+
+=======  ==========  ============  =====================================
+R1:R0    resolution  TH/TL mask    TH/TL bits forced to zero by the part
+=======  ==========  ============  =====================================
+00       9 bits      0xFF8         [2:0]
+01       10 bits     0xFFC         [1:0]
+10       11 bits     0xFFE         [0]
+11       12 bits     0xFFF         none (reset value)
+=======  ==========  ============  =====================================
+
+The TH/TL mask is that of the active R1:R0. The controller writes TH and TL as
+(value AND mask), a 12-bit transfer whatever the resolution (the part takes TH and TL
+only from a full 12-bit data phase), and compares the part's TH and TL with the active
+value under the mask: (read AND mask) = (active AND mask). Step CONFIG runs first, so the
+part's resolution equals the active one when TH and TL are compared.
 
 Temperature, TH and TL are 12-bit two's complement in 1/16 degC (data sheet,
 Operation—Measuring Temperature); the first bit on DQ is bit 0. At lower resolutions
-the part leaves the low bits zero; the controller passes all 12 bits on.
+the part leaves the low bits of the temperature zero; the controller passes all 12 bits
+of a reading on, unmasked.
 
 6. Controller: init and sampling
 ================================
@@ -295,10 +323,13 @@ the part leaves the low bits zero; the controller passes all 12 bits on.
 state          behaviour
 =============  ==========================================================================
 BOOT_WAIT      after reset: no transfer for ``eeprom_wait_cycles`` cycles, then INIT
-INIT           three steps in order: CONFIG (Read Config / Write Config, compared under
-               ``ConfigNvMask``), TH (Read TH / Write TH, 12 bits), TL (Read TL / Write TL).
-               READ: read the part's value; equal to the active value: next step; else
-               WRITE the active value, wait (EEPROM_WAIT), and VERIFY with a read. A VERIFY
+INIT           three steps in order: CONFIG (Read Config / Write Config, the byte of
+               section 5, compared under ``ConfigNvMask``), TH (Read TH / Write TH, 12
+               bits, compared under the TH/TL mask), TL (Read TL / Write TL, likewise).
+               READ: read the part's value; equal to the active value (under the step's
+               mask): next step; else WRITE the active value (CONFIG: the byte of
+               section 5; TH, TL: the active value AND the TH/TL mask), wait
+               (EEPROM_WAIT), and VERIFY with a read, compared as READ. A VERIFY
                that differs counts a failed attempt and writes again; the fourth failed
                attempt of a step (the first attempt and ``InitRetries`` retries) is FAILED.
                The attempt count starts at 0 for every step
@@ -350,7 +381,10 @@ Apply and REINIT (from the register block):
   every shadow to the active copy at that clock edge. An APPLY or REINIT written during
   INIT waits until INIT ends (in RUN or FAILED).
 - In RUN or FAILED, REINIT, or an APPLY that changes the active CONFIG, TH or TL, restarts
-  INIT at step CONFIG (attempts 0, FIRST armed) one cycle after the acknowledge. An APPLY that changes only limits or
+  INIT at step CONFIG (attempts 0, FIRST armed) one cycle after the acknowledge. An APPLY
+  changes CONFIG when the stored R1:R0 differ, and TH or TL when any of the 12 stored
+  bits differ (also bits below the resolution: INIT then runs and, with the part's value
+  equal under the mask, writes nothing). An APPLY that changes only limits or
   hysteresis keeps RUN and its due time; they apply from the next reading.
 - In BOOT_WAIT the copy happens and the boot wait runs to its end unchanged.
 
@@ -368,12 +402,15 @@ over_temp     T > HIGH_LIMIT                      T <= HIGH_LIMIT - HYSTERESIS
 under_temp    T < LOW_LIMIT                       T >= LOW_LIMIT + HYSTERESIS
 ============  ==================================  ====================================
 
-Otherwise each keeps its value. Both are evaluated at every reading, SUSPECT and RANGE
-readings included, and at no other time (an apply of new limits takes effect at the next
-reading). ``over_temp_o`` / ``under_temp_o`` change in cycle R_19 + 3 of the reading, 3 cycles
-after its last bit's rising edge (target: within 4). A rise of either sets its IRQ_STATUS
-bit in the same cycle, and ``irq_o`` follows in the same cycle when enabled. Reset clears
-both; INIT and FAILED leave them as they are.
+Otherwise each keeps its value. Both are evaluated at every reading that is not SUSPECT
+(RANGE readings included), and at no other time (an apply of new limits takes effect at
+the next reading). A SUSPECT reading (section 8) leaves both outputs, and so their
+IRQ_STATUS bits, STATUS.OVER_TEMP/UNDER_TEMP and the beat's OVER/UNDER flags, as they
+were: an all-ones reading is what a failed sensor link returns, and must not clear an
+active ``over_temp_o``. ``over_temp_o`` / ``under_temp_o`` change in cycle R_19 + 3 of the
+reading, 3 cycles after its last bit's rising edge (target: within 4). A rise of either
+sets its IRQ_STATUS bit in the same cycle, and ``irq_o`` follows in the same cycle when
+enabled. Reset clears both; INIT and FAILED leave them as they are.
 
 8. Reading checks
 =================
@@ -382,8 +419,9 @@ both; INIT and FAILED leave them as they are.
 check               condition on the 12-bit reading        effect
 ==================  ====================================  ======================================
 SUSPECT             all 12 bits one (0xFFF; floating DQ    beat flag SUSPECT, SUSPECT IRQ; the
-                    with its pull-up; also a legal         beat is forwarded
-                    -1/16 degC)
+                    with its pull-up; also a legal         beat is forwarded and counted
+                    -1/16 degC)                            (SEQ, READINGS, TEMP, TEMP_TIME);
+                                                           alarms unchanged (section 7)
 RANGE               T < -880 (-55 degC) or T > 2000        beat flag RANGE, RANGE IRQ; forwarded
                     (+125 degC)
 ==================  ====================================  ======================================
@@ -412,8 +450,8 @@ bit    flag        set when
 1      SUSPECT     reading all ones
 2      RANGE       reading outside -55 .. +125 degC
 3      FIRST       first reading after an init
-4      OVER        ``over_temp_o`` after this reading
-5      UNDER       ``under_temp_o`` after this reading
+4      OVER        ``over_temp_o`` after this reading (a SUSPECT reading keeps it)
+5      UNDER       ``under_temp_o`` after this reading (a SUSPECT reading keeps it)
 7:6    --          zero
 =====  ==========  =============================================================
 
@@ -457,15 +495,22 @@ offset  name                access  reset         fields
                                                   [3] OVER_TEMP [4] UNDER_TEMP [5] SUSPECT
                                                   [6] DROP [7] APPLY_DONE
 0x024   IRQ_ENABLE          RW      0             same bits
-0x040   CONFIG              RW(s)   0x0000000E    [3:0] R1, R0, CPU, 1SHOT for the part
-0x044   TH                  RW(s)   0x000007D0    [11:0] TH for the part (+125 degC)
-0x048   TL                  RW(s)   0x00000C90    [11:0] TL for the part (-55 degC)
+0x040   CONFIG              RW(s)   0x0000000E    [3:2] R1, R0 (resolution, stored); [1] CPU
+                                                  reads 1, [0] 1SHOT reads 0 (fixed; writes
+                                                  to them are ignored)
+0x044   TH                  RW(s)   0x000007D0    [11:0] TH for the part (+125 degC); all 12
+                                                  bits stored, written to the part AND the
+                                                  TH/TL mask (section 5)
+0x048   TL                  RW(s)   0x00000C90    [11:0] TL for the part (-55 degC); as TH
 0x04C   HIGH_LIMIT          RW(s)   0x000007D0    [15:0] signed, 1/16 degC (+125 degC)
 0x050   LOW_LIMIT           RW(s)   0x0000FC90    [15:0] signed, 1/16 degC (-55 degC)
 0x054   HYSTERESIS          RW(s)   0x00000010    [11:0] unsigned, 1/16 degC (1 degC)
 0x060   PART_CONFIG         RO      0             [7:0] last byte read by Read Config
-0x064   PART_TH             RO      0             [11:0] last value read by Read TH
-0x068   PART_TL             RO      0             [11:0] last value read by Read TL
+0x064   PART_TH             RO      0             [11:0] last value read by Read TH, all
+                                                  12 bits as read (the part returns the
+                                                  bits below its resolution as zero)
+0x068   PART_TL             RO      0             [11:0] last value read by Read TL, as
+                                                  PART_TH
 0x080   TEMP                RO      0             [15:0] last reading, sign-extended
 0x084   TEMP_TIME           RO      0             timestamp of the last reading
 0x088   TEMP_MIN            RO      0x00007FFF    [15:0] minimum since reset or clear
@@ -479,7 +524,10 @@ offset  name                access  reset         fields
 ======  ==================  ======  ============  ===========================================
 
 RW(s) registers are shadows: they read back what was written, and take effect at the
-next apply (section 6). Only the listed bits are stored. Counters are 32 bits and wrap.
+next apply (section 6). Only the listed bits are stored: CONFIG stores R1:R0 only and
+always reads CPU = 1 and 1SHOT = 0 (a write of 0x0000000F reads back 0x0000000E, one of
+0x00000000 reads back 0x00000002); TH and TL store and read back all 12 bits whatever the
+resolution. Counters are 32 bits and wrap.
 Register values that follow a reading (TEMP, TEMP_TIME, TEMP_MIN, TEMP_MAX, READINGS,
 STATUS.VALID, OVER_TEMP, UNDER_TEMP, the IRQ bits) change in cycle R_19 + 3. The
 APPLY_DONE bit is set in the cycle after the apply is taken. PART_CONFIG, PART_TH and
@@ -497,12 +545,17 @@ cycle leave the bit set.
 fault                            detection                   action
 ===============================  ==========================  ===================================
 readback differs after a write   VERIFY compare (CONFIG      MISMATCHES, write again; fourth
-                                 under ``ConfigNvMask``)     failed attempt of a step: FAILED,
-                                                             FAILED IRQ; REINIT restarts
+                                 under ``ConfigNvMask``,     failed attempt of a step: FAILED,
+                                 TH and TL under the TH/TL   FAILED IRQ; REINIT restarts
+                                 mask)
 part lost its setup              Read Config after every     LOST IRQ, LOST_COUNT, INIT again,
-                                 reading: EEPROM bits differ FIRST on the next reading
-                                 from the active CONFIG
+                                 reading: EEPROM bits        FIRST on the next reading
+                                 differ from the byte of
+                                 section 5
 floating DQ, all-ones reading    0xFFF                       SUSPECT flag and IRQ, forwarded
+                                                             and counted; ``over_temp_o``,
+                                                             ``under_temp_o`` and their IRQ
+                                                             bits unchanged
 reading outside -55 .. +125      compare                     RANGE flag and IRQ, forwarded
 above HIGH_LIMIT / below         compare with hysteresis     ``over_temp_o`` / ``under_temp_o``,
 LOW_LIMIT                                                    OVER_TEMP / UNDER_TEMP IRQ
@@ -513,10 +566,11 @@ reset during a transfer          asynchronous                RST low, DQ release
 ===============================  ==========================  ===================================
 
 A floating DQ also reads the configuration as 0xFF, whose EEPROM bits (0xF) differ from
-the default 0xE: it shows as a lost setup after every reading and INIT then fails its
-verify reads. Limitation: the configuration check sees only the EEPROM bits; a power
-cycle or Software POR that keeps them but stops conversions is not detected (the part
-then returns its last or power-up temperature).
+the controller's byte at every resolution (its 1SHOT bit is always 0): it shows as a lost
+setup after every reading and INIT then fails its verify reads. Limitation: the
+configuration check sees only the EEPROM bits; a power cycle or Software POR that keeps
+them but stops conversions is not detected (the part then returns its last or power-up
+temperature).
 
 12. Unit interfaces
 ===================
@@ -526,7 +580,8 @@ All units take ``CFG``; struct-typed ports use the package types through type pa
 ``ivory_temp3w_engine`` (``req_t`` = ``t3w_req_t``, ``rsp_t`` = ``t3w_rsp_t``): ``clk_i``,
 ``rst_ni``; ``req_valid_i``, ``req_ready_o``, ``req_i`` (command, data bits 0/8/12, read,
 write data); ``rsp_valid_o``, ``rsp_o`` (read bits, bit 0 first received; zero above the
-data width); ``t3w_rst_o``, ``t3w_clk_o``, ``t3w_dq_o``, ``t3w_dq_oe_o``, ``t3w_dq_i`` (raw pin).
+data width, and zero for a write or command-only transfer); ``t3w_rst_o``, ``t3w_clk_o``,
+``t3w_dq_o``, ``t3w_dq_oe_o``, ``t3w_dq_i`` (raw pin).
 ``req_ready_o`` is high only while the engine is idle and the gap is over; an accepted
 request starts at once (RST rises in the next cycle). ``rsp_valid_o`` pulses once per
 request, in cycle R_(n-1) + 2.
@@ -564,8 +619,9 @@ reset and as data).
 
 - A Python DS1626 model on the pins: command decode on rising CLK, LSB first, read data
   driven after falling edges and released after rising edges, RST low aborts, EEPROM
-  config/TH/TL with a busy time (NVB) scaled down by the bench, a temperature register
-  updated by a conversion timer, faults: readback corruption (n times), lost setup,
+  config/TH/TL with a busy time (NVB) scaled down by the bench, TH and TL bits below the
+  resolution forced to zero (section 5), a temperature register updated by a conversion
+  timer, faults: readback corruption (n times), lost setup,
   floating DQ (no drive), values out of range, power cycle.
 - A bus monitor: every figure of the table in 4.3 at the default ``clk_div`` (and the
   cycle counts of 4.2), RST low at least 2H + ``eeprom_wait_cycles`` after every write,
@@ -585,10 +641,17 @@ init with each value differing                        one write per differing va
 verify mismatch 1..3 times, then good                 MISMATCHES, RUN reached
 verify mismatch 4 times                               FAILED, FAILED IRQ, no more transfers;
                                                       REINIT recovers
+R1:R0 below 12 bits, TH/TL with bits below the        TH/TL written AND the mask, verify
+resolution set                                        equal under the mask, RUN reached; no
+                                                      write at the next reset
+CONFIG written with CPU = 0 or 1SHOT = 1              reads back CPU = 1, 1SHOT = 0; the part
+                                                      gets CPU = 1, 1SHOT = 0
 readings                                              TIME exactly ``sample_cycles`` apart,
                                                       RST rise 2 cycles after due
 lost setup after a reading                            LOST IRQ, INIT, FIRST on next beat
-all-ones reading                                      SUSPECT, beat forwarded
+all-ones reading                                      SUSPECT, beat forwarded; with
+                                                      ``over_temp_o`` or ``under_temp_o`` set,
+                                                      both stay, no alarm IRQ
 -55 / +125 degC edges, beyond                         RANGE exactly beyond the limits
 alarms with hysteresis, both directions               set/clear thresholds exact, latency
                                                       R_19 + 3, IRQ
