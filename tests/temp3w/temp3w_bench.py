@@ -145,7 +145,7 @@ class Temp3wBench:
         self.alarm_changes: list[tuple[float, int, int]] = []
         cocotb.start_soon(self._record_alarms())
         release = self.first_edge_ns + RESET_CYCLES * CLK_NS + OFF_EDGE_NS
-        await Timer(release - now_ns(), unit="ns")
+        await Timer(release - now_ns(), unit="ns", round_mode="round")
         dut.rst_ni.value = 1
         self.resets.append((reset_at, now_ns()))
 
@@ -169,7 +169,7 @@ class Temp3wBench:
     async def reset(self, hold_cycles=3):
         """Assert rst_ni between edges for hold_cycles cycles, then release it between edges."""
         phase = (now_ns() - self.first_edge_ns) % CLK_NS
-        await Timer((OFF_EDGE_NS - phase) % CLK_NS or CLK_NS, unit="ns")
+        await Timer((OFF_EDGE_NS - phase) % CLK_NS or CLK_NS, unit="ns", round_mode="round")
         self.dut.rst_ni.value = 0
         start = now_ns()
         await Timer(hold_cycles * CLK_NS, unit="ns")

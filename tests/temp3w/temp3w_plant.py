@@ -1,11 +1,12 @@
 """Pin-level model of a DS1626 thermometer on the 3-wire bus (RST, CLK, DQ), with faults.
 
 Written from the DS1626 data sheet: "3-Wire Serial Data Bus", "Command Set", "Configuration
-Register", "Operation - Measuring Temperature", "AC Electrical Characteristics" and "EEPROM AC
-Electrical Characteristics". Data goes LSB first; the part takes DQ at the rising CLK edge and
-drives read data after the falling edge, valid t_CDD later and released t_CDZ after the next
-rising edge or t_RDZ after RST falls. Every delay is the table's worst case, so a master that
-samples early, or drives while the part may still drive, is caught.
+Register", "Operation - Measuring Temperature", "Operation - Thermostat Function", "AC
+Electrical Characteristics" and "EEPROM AC Electrical Characteristics". Data goes LSB first;
+the part takes DQ at the rising CLK edge and drives read data after the falling edge, valid
+t_CDD later and released t_CDZ after the next rising edge or t_RDZ after RST falls. Every
+delay is the table's worst case, so a master that samples early, or drives while the part may
+still drive, is caught.
 """
 
 from __future__ import annotations
@@ -89,7 +90,9 @@ def resolution_bits(config: int) -> int:
 
 
 def mask_resolution(value: int, config: int) -> int:
-    """Unused LSBs are forced to 0 for resolutions below 12 bits."""
+    """The bits of value in use at the resolution of config (R1:R0); the LSbs below a
+    resolution under 12 bits are zero (Operation - Thermostat Function: 9 bits [2:0], 10 bits
+    [1:0], 11 bits [0])."""
     unused = 12 - resolution_bits(config)
     return value & 0xFFF & ~((1 << unused) - 1)
 
@@ -183,6 +186,11 @@ class Ds1626:
     temperature_source() returns the next conversion result as a 12-bit two's complement
     code (any 12-bit value; out-of-range codes model a faulty part).
 
+    TH and TL hold only the bits in use at the resolution (Operation - Thermostat Function: the
+    unused LSbs are forced to 0 whatever was written): a write stores the value masked, a change
+    of R1:R0 clears the bits below the new resolution (read here as lost for good, not kept for
+    a later higher resolution), and a read returns the register masked.
+
     Faults: float_dq (the part never drives: every read bit is the pull-up's one),
     corrupt_reads[command] = [count, xor] (the next count reads of that command are flipped),
     ignore_writes (EEPROM writes never take effect), brown_out() (EEPROM contents back to the
@@ -214,8 +222,8 @@ class Ds1626:
         self.rng = random.Random(seed)
         # EEPROM contents and the SRAM part of the configuration register.
         self.nv_config = config & CFG_NV_MASK
-        self.th = th & 0xFFF
-        self.tl = tl & 0xFFF
+        self.th = mask_resolution(th, self.nv_config)
+        self.tl = mask_resolution(tl, self.nv_config)
         self.flags = CFG_DONE
         self.temperature = POWER_UP_TEMP
         self.nvb_until_ns = -1.0
@@ -395,8 +403,9 @@ class Ds1626:
         if command in READ_BITS:
             value = {
                 CMD_READ_TEMP: self.temperature,
-                CMD_READ_TH: self.th,
-                CMD_READ_TL: self.tl,
+                # Masked again: a bench may have set the registers directly.
+                CMD_READ_TH: mask_resolution(self.th, self.nv_config),
+                CMD_READ_TL: mask_resolution(self.tl, self.nv_config),
                 CMD_READ_CONFIG: self.config,
             }[command]
             corrupt = self.corrupt_reads.get(command)
@@ -438,9 +447,13 @@ class Ds1626:
 
     async def _commit(self, command, value, at_ns):
         if at_ns > now_ns():
-            await Timer(at_ns - now_ns(), unit="ns")
+            # A difference of float times: round it to the simulator's step.
+            await Timer(at_ns - now_ns(), unit="ns", round_mode="round")
         if command == CMD_WRITE_CONFIG:
             self.nv_config = value & CFG_NV_MASK
+            # The bits below the new resolution are forced to zero.
+            self.th = mask_resolution(self.th, self.nv_config)
+            self.tl = mask_resolution(self.tl, self.nv_config)
         elif command == CMD_WRITE_TH:
             self.th = mask_resolution(value, self.nv_config)
         else:
