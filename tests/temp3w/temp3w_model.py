@@ -36,6 +36,9 @@ __all__ = ["CMD_READ_TEMP", "FACTORY_CONFIG", "FACTORY_TH", "FACTORY_TL", "TEMP_
 
 CLK_NS = 20
 CONFIG_NV_MASK = 0x0F
+# CONFIG stores R1:R0 only; the controller's byte always has CPU = 1 and 1SHOT = 0 (section 5).
+CONFIG_RESOLUTION_MASK = 0x0C
+CONFIG_FIXED_BITS = 0x02
 INIT_ATTEMPTS = 4  # the first attempt and three retries
 # Slack on the start of a transfer that follows a wait (boot wait, EEPROM wait): the
 # specification gives the wait, not the cycles of the handshake around it.
@@ -107,6 +110,22 @@ STEPS = (
 )
 
 
+def config_byte(config):
+    """Section 5: the configuration byte the controller writes and expects, {0000, R1, R0, 1, 0}."""
+    return (config & CONFIG_RESOLUTION_MASK) | CONFIG_FIXED_BITS
+
+
+def config_readback(written):
+    """Section 10: CONFIG reads back R1:R0 as written, CPU = 1 and 1SHOT = 0."""
+    return config_byte(written)
+
+
+def th_tl_mask(config):
+    """Section 5: the TH/TL bits in use at the resolution R1:R0 of config (0xFF8 .. 0xFFF)."""
+    unused = 3 - ((config >> 2) & 0x3)
+    return 0xFFF & ~((1 << unused) - 1)
+
+
 def signed16(value):
     value &= 0xFFFF
     return value - 0x10000 if value & 0x8000 else value
@@ -114,11 +133,12 @@ def signed16(value):
 
 @dataclass
 class Cfg:
-    """The configuration struct of a build, and the bench's scaled part figures."""
+    """The configuration struct of a build, and the bench's scaled part figures. The field
+    defaults are the specification's (section 3)."""
 
     clk_div: int = 50
     sample_cycles: int = 37_500_000
-    eeprom_wait_cycles: int = 500_000
+    eeprom_wait_cycles: int = 550_000
     fifo_depth: int = 4
     # The part's 12-bit conversion time as a fraction of the sample period (the data sheet's
     # 750 ms is the default sample period).
@@ -130,7 +150,9 @@ class Cfg:
 
     @property
     def eeprom_write_ns(self):
-        """The part's EEPROM write time: the data sheet's tWR scaled to the build's wait."""
+        """The part's EEPROM write time: the whole of the build's wait. The specification's wait
+        is tWR plus 10 % for clock tolerance; a part as slow as the wait is the case with that
+        margin used up (a clock 10 % fast), so the verify read still finds the value written."""
         return self.eeprom_wait_cycles * CLK_NS
 
     @property
@@ -149,7 +171,8 @@ class Cfg:
 
 @dataclass
 class Settings:
-    """Active (and shadow) settings; reset values of section 10."""
+    """Active (and shadow) settings; reset values of section 10. config is what a bench writes
+    to CONFIG (any four bits: only R1:R0 are stored)."""
 
     config: int = 0xE
     th: int = 0x7D0
@@ -158,11 +181,19 @@ class Settings:
     low_limit: int = 0xFC90
     hysteresis: int = 0x010
 
+    @property
+    def mask(self):
+        """The TH/TL mask of this resolution."""
+        return th_tl_mask(self.config)
+
     def part_value(self, step):
-        return (self.config, self.th, self.tl)[step]
+        """What the controller writes to the part in step (section 5)."""
+        return (config_byte(self.config), self.th & self.mask, self.tl & self.mask)[step]
 
     def part_fields(self):
-        return (self.config, self.th, self.tl)
+        """The stored bits whose change restarts INIT at an apply (section 6): R1:R0 and all
+        12 bits of TH and TL."""
+        return (self.config & CONFIG_RESOLUTION_MASK, self.th & 0xFFF, self.tl & 0xFFF)
 
 
 @dataclass
@@ -403,7 +434,7 @@ class _Walker:
                 if self._equal(step, value, wanted):
                     continue
                 while True:
-                    write_value = wanted if step != STEP_CONFIG else wanted & CONFIG_NV_MASK
+                    write_value = wanted
                     transfer = self._take(transfers, write_cmd, what=f"init step {step} write", **_start(start_at))
                     if transfer is None:
                         return
@@ -467,7 +498,7 @@ class _Walker:
                     return
                 value = transfer.read_value
                 result.part_config = value & 0xFF
-                if (value & CONFIG_NV_MASK) != result.settings.config:
+                if (value & CONFIG_NV_MASK) != config_byte(result.settings.config):
                     result.lost += 1
                     result.irq |= IRQ_LOST
                     break
@@ -505,17 +536,21 @@ class _Walker:
             self.result.part_tl = value & 0xFFF
         return value
 
-    @staticmethod
-    def _equal(step, value, wanted):
+    def _equal(self, step, value, wanted):
+        """Section 6: CONFIG under ConfigNvMask, TH and TL under the active TH/TL mask."""
         if step == STEP_CONFIG:
             return (value & CONFIG_NV_MASK) == (wanted & CONFIG_NV_MASK)
-        return (value & 0xFFF) == (wanted & 0xFFF)
+        mask = self.result.settings.mask
+        return (value & mask) == (wanted & mask)
 
     def _reading(self, transfer):
         result = self.result
         value = transfer.read_value
         suspect, out_of_range = reading_checks(value)
-        over, under = alarm_update(result.over, result.under, value, result.settings)
+        # Section 7: a SUSPECT reading leaves both alarms (and so their IRQ bits and flags).
+        over, under = result.over, result.under
+        if not suspect:
+            over, under = alarm_update(over, under, value, result.settings)
         last_rise = transfer.rising_ns[-1]
         if (over, under) != (result.over, result.under):
             result.alarm_changes.append((last_rise + 3 * CLK_NS, over, under))

@@ -4,16 +4,18 @@ The DS1626 model answers on the pins and the bus monitor checks the data sheet's
 the exact cycle counts of section 4.2. Checked here: every transfer shape with random data,
 the request handshake (RST rises at the edge that takes the request; back-to-back requests
 keep a gap of exactly 2H), the response pulse in cycle R_(n-1) + 2 with the bits the part put
-on DQ, and reset at random points (RST low, CLK high, DQ released at once; the engine starts
+on DQ (all zero for a write or command-only transfer), and reset at random points (RST low, CLK high, DQ released at once; the engine starts
 again in the gap).
 """
 
 from __future__ import annotations
 
+import ast
 import random
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
@@ -168,8 +170,8 @@ def check_transfers(bench, requests):
             assert seen.read_value == expected
             assert rsp_value == expected, f"{what}: rdata {rsp_value:#x}, the part sent {expected:#x}"
         else:
-            # The specification leaves rdata of a write open, except zero above the data width.
-            assert rsp_value >> bits == 0, f"{what}: rdata {rsp_value:#x} for a write"
+            # Sections 4.2 and 12: the read bits are all zero for a write or command-only transfer.
+            assert rsp_value == 0, f"{what}: rdata {rsp_value:#x} for a write or command-only transfer"
             if bits:
                 assert part_seen.value_in == wdata & ((1 << bits) - 1), f"{what}: the part took {part_seen.value_in}"
 
@@ -272,7 +274,28 @@ async def reset_at_random_points(dut):
     assert sum(1 for t in bench.monitor.transfers if t.cut_by_reset) >= 20
 
 
-def run_build(build_name, seed_name, clk_div):
+# Builds by name: (build folder, seed name, CLK divider).
+BUILDS = {
+    "default": ("temp3w_engine_div50", "temp3w_engine_default", 50),
+    "fastest": ("temp3w_engine_div30", "temp3w_engine_fastest", 30),
+}
+RTL_PENDING = "RTL not yet updated for the specification change"
+# (build, cocotb test) pairs that the RTL does not pass yet, with the reason: each runs alone
+# in a pytest function marked xfail(strict=True); the others of a build run together.
+PENDING: dict[tuple[str, str], str] = {
+    (build, name): RTL_PENDING for build in BUILDS for name in ("every_shape_random_data", "all_ones_and_zeros")
+}
+
+
+def cocotb_tests():
+    """Names of this module's cocotb tests, in the order they are defined."""
+    tree = ast.parse(Path(__file__).read_text())
+    return [node.name for node in tree.body if isinstance(node, ast.AsyncFunctionDef)
+            and any(ast.unparse(decorator).startswith("cocotb.test") for decorator in node.decorator_list)]
+
+
+def run_build(build, testcase):
+    build_name, seed_name, clk_div = BUILDS[build]
     simrun.run(
         toplevel="tb_temp3w_engine_cfg",
         test_module="test_temp3w_engine",
@@ -283,14 +306,29 @@ def run_build(build_name, seed_name, clk_div):
         extra_sources=[WRAPPER],
         parameters={"CLK_DIV": clk_div},
         plusargs=[f"+temp3w_clk_div={clk_div}"],
+        testcase=testcase,
     )
+
+
+def ready_tests(build):
+    return [name for name in cocotb_tests() if (build, name) not in PENDING]
 
 
 def test_temp3w_engine_default():
     """The default divider (1 MHz CLK)."""
-    run_build("temp3w_engine_div50", "temp3w_engine_default", 50)
+    run_build("default", ready_tests("default"))
 
 
 def test_temp3w_engine_fastest():
     """The smallest legal divider (1.67 MHz CLK, H = 300 ns)."""
-    run_build("temp3w_engine_div30", "temp3w_engine_fastest", 30)
+    run_build("fastest", ready_tests("fastest"))
+
+
+if PENDING:
+
+    @pytest.mark.parametrize("build,name", [
+        pytest.param(build, name, marks=pytest.mark.xfail(strict=True, reason=reason), id=f"{build}-{name}")
+        for (build, name), reason in PENDING.items()])
+    def test_temp3w_engine_pending(build, name):
+        """One cocotb test that waits for the RTL, in the build folder of its divider."""
+        run_build(build, [name])

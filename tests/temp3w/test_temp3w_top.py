@@ -8,11 +8,12 @@ eeprom_wait_cycles down; the part's EEPROM write and conversion times scale with
 
 from __future__ import annotations
 
+import ast
+import random
 from pathlib import Path
 
-import random
-
 import cocotb
+import pytest
 from cocotb.triggers import Timer
 from cocotbext.axi import AxiResp
 
@@ -20,6 +21,7 @@ import simrun
 import temp3w_model as model
 from temp3w_bench import CLK_NS, Temp3wBench
 from temp3w_plant import (
+    CFG_1SHOT,
     CFG_CPU,
     CFG_R0,
     CFG_R1,
@@ -42,12 +44,15 @@ FILE_LIST = REPO / "rtl" / "temp3w" / "temp3w.f"
 CFG = model.Cfg(clk_div=50, sample_cycles=4000, eeprom_wait_cycles=1500, fifo_depth=4)
 # The fastest legal bus, the shortest sample period it allows and the smallest FIFO.
 CFG_FAST = model.Cfg(clk_div=30, sample_cycles=30 * 64, eeprom_wait_cycles=300, fifo_depth=2)
+# The specification's defaults (section 3); that build takes no parameters, so the RTL's own
+# default configuration runs and the model's figures are the specification's.
+CFG_DEFAULT = model.Cfg()
+BUILDS = {"scaled": CFG, "fast": CFG_FAST, "default": CFG_DEFAULT}
 
 
 def active_cfg() -> model.Cfg:
-    """The configuration of the build that runs (the pytest function passes its divider)."""
-    clk_div = int(cocotb.plusargs.get("temp3w_clk_div", CFG.clk_div))
-    return CFG_FAST if clk_div == CFG_FAST.clk_div else CFG
+    """The configuration of the build that runs (the pytest function names it)."""
+    return BUILDS[cocotb.plusargs.get("temp3w_build", "scaled")]
 
 
 def sample_ns(cfg):
@@ -143,6 +148,76 @@ async def init_writes_only_what_differs(dut):
     for epoch in expectation.epochs:
         assert len(epoch.readings) >= 2, "no readings after init"
         assert epoch.readings[0].flags & model.FLAG_FIRST
+    compare_beats(expectation.readings(), bench.frames)
+    await check_registers(bench, expectation.last)
+
+
+async def apply_in_boot_wait(bench, settings):
+    """Write the shadows and APPLY within the boot wait, where the copy happens at once."""
+    await bench.write_settings(settings)
+    await bench.write(model.REG_CONTROL, model.CTRL_APPLY)
+    applied_ns = now_ns()
+    boot_end_ns = bench.resets[-1][1] + bench.cfg.eeprom_wait_cycles * CLK_NS
+    assert applied_ns < boot_end_ns - 10 * CLK_NS, "the APPLY did not land in the boot wait"
+    return applied_ns
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def resolution_masks_th_tl(dut):
+    """R1:R0 below 12 bits and TH/TL shadows with bits below the resolution set: TH (differing
+    above them) is written once, AND the mask, and its verify is equal under the mask; TL
+    (equal under the mask) is not written; RUN; a second reset with the same settings writes
+    nothing; an APPLY of TH bits below the resolution runs init, which writes nothing."""
+    cfg = active_cfg()
+    rng = random.Random(cocotb.RANDOM_SEED + 2)
+    resolution = rng.randrange(3)  # R1:R0 00, 01, 10: 9, 10, 11 bits
+    config = resolution << 2 | rng.randrange(4)  # CPU and 1SHOT as written: not stored
+    mask = model.th_tl_mask(config)
+    below = ~mask & 0xFFF
+    part_th, part_tl = model.FACTORY_TH, model.FACTORY_TL
+    assert part_th & mask == part_th and part_tl & mask == part_tl
+    th = (rng.randrange(0x100, 0x700) & mask) | rng.randint(1, below)
+    tl = part_tl | rng.randint(1, below)
+    settings = model.Settings(config=config, th=th, tl=tl)
+    # The part is at that resolution already, with CPU = 1 and 1SHOT = 0: no configuration write.
+    bench = Temp3wBench(dut, cfg, part_config=model.config_byte(config), part_th=part_th, part_tl=part_tl)
+    await bench.start()
+    applies = [(await apply_in_boot_wait(bench, settings), settings)]
+    await Timer(init_ns(cfg, 1) + 3 * sample_ns(cfg), unit="ns")
+    writes = [(command, value) for _, command, value in bench.part.eeprom_writes]
+    assert writes == [(model.CMD_WRITE_TH, th & mask)], (
+        f"EEPROM writes {[(hex(c), hex(v)) for c, v in writes]}, expected Write TH {th & mask:#x} only")
+    assert bench.part.th == th & mask and bench.part.tl == part_tl
+    assert await bench.read(model.REG_STATUS) & 0x3 == model.STATE_RUN
+    assert await bench.read(model.REG_EEPROM_WRITES) == 1
+    assert await bench.read(model.REG_MISMATCHES) == 0
+    # The shadows keep all 12 bits; CONFIG reads CPU = 1, 1SHOT = 0.
+    assert await bench.read(model.REG_CONFIG) == model.config_readback(config)
+    assert await bench.read(model.REG_TH) == th and await bench.read(model.REG_TL) == tl
+    assert await bench.read(model.REG_PART_TH) == th & mask
+    await bench.reset()
+    applies.append((await apply_in_boot_wait(bench, settings), settings))
+    await Timer(init_ns(cfg, 0) + 3 * sample_ns(cfg), unit="ns")
+    assert len(bench.part.eeprom_writes) == 1, "the second init wrote to the EEPROM"
+    assert await bench.read(model.REG_EEPROM_WRITES) == 0
+    # A TH that differs only below the resolution is a change (section 6): init runs again and,
+    # equal under the mask, writes nothing.
+    starts = len([t for t in bench.monitor.completed() if t.command == model.CMD_START_CONVERT])
+    low_only = replace_settings(settings, th=th ^ (1 << rng.randrange(3 - resolution)))
+    applies.append((await bench.apply_in_idle(low_only), low_only))
+    readings = len(bench.readings())
+    await bench.wait_for(lambda: len(bench.readings()) >= readings + 3, init_ns(cfg, 0) // CLK_NS, what="readings")
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
+    restarted = len([t for t in bench.monitor.completed() if t.command == model.CMD_START_CONVERT])
+    assert restarted == starts + 1, "an APPLY of TH bits below the resolution did not restart init"
+    assert len(bench.part.eeprom_writes) == 1, "init wrote TH bits below the resolution"
+    assert await bench.read(model.REG_TH) == low_only.th
+    expectation = await finish(bench, applies=applies)
+    assert len(expectation.epochs) == 2
+    for epoch in expectation.epochs:
+        assert epoch.state == model.STATE_RUN and len(epoch.readings) >= 2, "no readings after init"
+        assert epoch.mismatches == 0
+    assert sum(1 for r in expectation.last.readings if r.flags & model.FLAG_FIRST) == 2
     compare_beats(expectation.readings(), bench.frames)
     await check_registers(bench, expectation.last)
 
@@ -404,6 +479,75 @@ async def alarms_with_hysteresis(dut):
     await check_registers(bench, epoch)
 
 
+async def one_reading(bench, code=None, floating=False):
+    """The next reading returns code (or, floating, the pull-up's all ones: the part does not
+    drive DQ during that Read Temperature); returns the monitor's transfer once the
+    controller's results show (cycle R_19 + 3)."""
+    cfg = bench.cfg
+    await bench.wait_for(bench.idle_after_reading, 3 * cfg.sample_cycles, step_cycles=3, what="an idle bus")
+    done = len(bench.readings())
+    if code is not None:
+        bench.set_temperature(code)
+    bench.part.float_dq = floating
+    await bench.wait_for(lambda: len(bench.readings()) > done, 3 * cfg.sample_cycles, step_cycles=5,
+                         what="the reading")
+    bench.part.float_dq = False
+    return bench.readings()[-1]
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def suspect_reading_keeps_alarms(dut):
+    """over_temp_o active, then a reading with DQ floating: over_temp_o stays high, the beat
+    carries SUSPECT and OVER, no alarm IRQ; the same for under_temp_o."""
+    cfg = active_cfg()
+    rng = random.Random(cocotb.RANDOM_SEED + 4)
+    bench = Temp3wBench(dut, cfg)
+    await bench.start()
+    await bench.write(model.REG_IRQ_ENABLE, model.IRQ_OVER | model.IRQ_UNDER)
+    await bench.wait_for(lambda: len(bench.readings()) >= 1, init_ns(cfg) // CLK_NS, what="first reading")
+    # Limits that an all-ones reading (-1/16 degC) would clear, had it been evaluated.
+    high = rng.randint(100, 600)
+    low = rng.randint(-600, -100)
+    hyst = rng.randint(1, 40)
+    settings = model.Settings(high_limit=high & 0xFFFF, low_limit=low & 0xFFFF, hysteresis=hyst)
+    applies = [(await bench.apply_in_idle(settings), settings)]
+    for output, irq, flag, code in (("over_temp_o", model.IRQ_OVER, model.FLAG_OVER, high + 1 + rng.randrange(40)),
+                                    ("under_temp_o", model.IRQ_UNDER, model.FLAG_UNDER, low - 1 - rng.randrange(40))):
+        await one_reading(bench, 0)
+        await one_reading(bench, code & 0xFFF)
+        await bench.cycles(4)
+        assert int(getattr(dut, output).value) == 1, f"{output} not set by reading {code}"
+        assert await bench.read(model.REG_IRQ_STATUS) & irq
+        await bench.write(model.REG_IRQ_STATUS, irq)
+        assert int(dut.irq_o.value) == 0
+        transfer = await one_reading(bench, floating=True)
+        assert transfer.read_value == 0xFFF, "the floating reading was not all ones"
+        await bench.cycles(10)
+        assert int(getattr(dut, output).value) == 1, f"{output} cleared by a SUSPECT reading"
+        assert int(dut.irq_o.value) == 0, "alarm IRQ raised by a SUSPECT reading"
+        irq_status = await bench.read(model.REG_IRQ_STATUS)
+        assert irq_status & model.IRQ_SUSPECT and not irq_status & (model.IRQ_OVER | model.IRQ_UNDER), (
+            f"IRQ_STATUS {irq_status:#x} after a SUSPECT reading")
+        status = await bench.read(model.REG_STATUS)
+        assert status >> (8 if output == "over_temp_o" else 9) & 1, f"STATUS {status:#x}"
+        # tready is high and nothing is dropped: every reading's beat has been taken by now.
+        assert len(bench.frames) == len(bench.readings()), "the SUSPECT reading's beat is missing"
+        beat = bench.frames[-1][1]
+        flags = beat >> 48 & 0xFF
+        assert beat >> 32 & 0xFFFF == 0xFFFF and flags & model.FLAG_SUSPECT and flags & flag, (
+            f"beat {fmt_beat(beat)}: the SUSPECT reading must carry SUSPECT and the kept alarm flag")
+        await bench.write(model.REG_IRQ_STATUS, model.IRQ_SUSPECT)
+    await one_reading(bench, 0)
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
+    expectation = await finish(bench, applies=applies)
+    epoch = expectation.last
+    suspects = [r for r in epoch.readings if r.flags & model.FLAG_SUSPECT]
+    assert len(suspects) == 2 and all(r.value == 0xFFF for r in suspects)
+    compare_beats(expectation.readings(), bench.frames)
+    # The W1C writes cleared what the readings set; the model's IRQ_STATUS is not compared.
+    await check_registers(bench, epoch, names=[a for a in epoch.registers() if a != model.REG_IRQ_STATUS])
+
+
 # ----------------------------------------------------------------------------------------------
 # Backpressure
 # ----------------------------------------------------------------------------------------------
@@ -507,7 +651,7 @@ def reset_values(cfg):
     }
 
 
-# The stored bits of the writable registers.
+# The stored bits of the writable registers (CONFIG: see stored_value).
 WRITABLE_MASKS = {
     model.REG_IRQ_ENABLE: 0xFF,
     model.REG_CONFIG: 0xF,
@@ -550,17 +694,26 @@ async def register_reset_values_and_map(dut):
     bench.monitor.check()
 
 
+def stored_value(address, written):
+    """Section 10: what a writable register reads back after written. CONFIG keeps R1:R0 and
+    reads CPU = 1, 1SHOT = 0; the others keep their listed bits."""
+    if address == model.REG_CONFIG:
+        return model.config_readback(written)
+    return written & WRITABLE_MASKS[address]
+
+
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def register_writes_bits_and_strobes(dut):
     """Only the listed bits are stored; WSTRB per byte; read-only registers ignore writes."""
     cfg = active_cfg()
     bench = Temp3wBench(dut, cfg)
     await bench.start()
-    for address, mask in WRITABLE_MASKS.items():
-        await bench.write(address, 0xFFFFFFFF)
-        assert await bench.read(address) == mask, f"{address:#05x} stores bits beyond {mask:#x}"
-        await bench.write(address, 0)
-        assert await bench.read(address) == 0
+    for address in WRITABLE_MASKS:
+        for written in (0xFFFFFFFF, 0):
+            await bench.write(address, written)
+            got = await bench.read(address)
+            want = stored_value(address, written)
+            assert got == want, f"{address:#05x} after writing {written:#x}: {got:#x}, specification {want:#x}"
         # One byte at a time: the other bytes keep their value.
         shadow = 0
         for byte in range(4):
@@ -569,13 +722,62 @@ async def register_writes_bits_and_strobes(dut):
             assert result.resp == AxiResp.OKAY
             shadow = (shadow & ~(0xFF << 8 * byte)) | value << 8 * byte
             got = await bench.read(address)
-            assert got == shadow & mask, f"{address:#05x} after byte {byte}: {got:#x}, expected {shadow & mask:#x}"
+            want = stored_value(address, shadow)
+            assert got == want, f"{address:#05x} after byte {byte}: {got:#x}, expected {want:#x}"
     for address in (model.REG_ID, model.REG_VERSION, model.REG_PARAMS, model.REG_TEMP, model.REG_READINGS,
                     model.REG_TEMP_MIN, model.REG_FIFO_STATUS):
         before = await bench.read(address)
         await bench.write(address, 0x5A5A5A5A)
         assert await bench.read(address) == before, f"read-only {address:#05x} changed"
     bench.monitor.check()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def config_cpu_one_shot_fixed(dut):
+    """CONFIG reads CPU = 1 and 1SHOT = 0 whatever is written; an APPLY of CPU = 0 / 1SHOT = 1
+    at the active resolution changes nothing (no init); at another resolution init writes the
+    part {R1, R0, 1, 0} and its conversions stay continuous."""
+    cfg = active_cfg()
+    rng = random.Random(cocotb.RANDOM_SEED + 3)
+    bench = Temp3wBench(dut, cfg)
+    await bench.start()
+    for written in (0x0, 0x1, 0x5, 0x9, 0xD, 0xF, rng.randrange(1 << 32)):
+        await bench.write(model.REG_CONFIG, written)
+        got = await bench.read(model.REG_CONFIG)
+        assert got == model.config_readback(written), (
+            f"CONFIG after writing {written:#x}: {got:#x}, specification {model.config_readback(written):#x}")
+    await bench.write(model.REG_CONFIG, model.Settings().config)
+    await bench.wait_for(lambda: len(bench.readings()) >= 2, init_ns(cfg) // CLK_NS, what="2 readings")
+    writes_at_run = len(bench.part.eeprom_writes)
+    # 12 bits as now, CPU = 0 and 1SHOT = 1: the stored R1:R0 do not change.
+    same = model.Settings(config=0xD)
+    applies = [(await bench.apply_in_idle(same), same)]
+    assert await bench.read(model.REG_CONFIG) == 0xE
+    await bench.wait_for(lambda: len(bench.readings()) >= 5, 4 * cfg.sample_cycles, what="3 more readings")
+    assert len(bench.part.eeprom_writes) == writes_at_run, "an APPLY that changes no stored bit wrote the part"
+    starts = [t for t in bench.monitor.completed() if t.command == model.CMD_START_CONVERT]
+    assert len(starts) == 1, "an APPLY that changes no stored bit restarted init"
+    # Another resolution, CPU = 0 and 1SHOT = 1 in the write.
+    other = model.Settings(config=rng.randrange(3) << 2 | 0x1)
+    applies.append((await bench.apply_in_idle(other), other))
+    byte = model.config_byte(other.config)
+    await bench.wait_for(lambda: bench.part.nv_config == byte, init_ns(cfg, 1) // CLK_NS, what="the new configuration")
+    converted = len(bench.part.conversions)
+    readings = len(bench.readings())
+    await bench.wait_for(lambda: len(bench.readings()) >= readings + 4, init_ns(cfg, 1) // CLK_NS + 5 * cfg.sample_cycles,
+                         what="readings at the new resolution")
+    await Timer(cfg.half * 100 * CLK_NS, unit="ns")
+    config_writes = [t.write_value for t in bench.monitor.completed() if t.command == model.CMD_WRITE_CONFIG]
+    assert config_writes[-1] == byte, f"Write Config {config_writes[-1]:#x}, specification {byte:#x}"
+    assert all(value & 0x3 == 0x2 for value in config_writes), f"Write Config data {config_writes}"
+    assert bench.part.nv_config & (CFG_CPU | CFG_1SHOT) == CFG_CPU
+    assert len(bench.part.conversions) >= converted + 3, "conversions stopped: the part is in one-shot mode"
+    assert await bench.read(model.REG_CONFIG) == byte
+    expectation = await finish(bench, applies=applies)
+    epoch = expectation.last
+    assert epoch.state == model.STATE_RUN and epoch.eeprom_writes == writes_at_run + 1
+    compare_beats(expectation.readings(), bench.frames)
+    await check_registers(bench, epoch)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -641,30 +843,73 @@ def replace_settings(settings, **changes):
 # ----------------------------------------------------------------------------------------------
 
 
-def run_build(build_name, seed_name, cfg, testcase=None):
+def run_build(build, testcase):
+    """Build folder and seed name temp3w_top_<build>; the default build takes no parameters."""
     simrun.run(
         toplevel="tb_temp3w_cfg",
         test_module="test_temp3w_top",
-        build_name=build_name,
-        seed_name=seed_name,
+        build_name=f"temp3w_top_{build}",
+        seed_name=f"temp3w_top_{build}",
         file_list=FILE_LIST,
         tests_dir=REPO / "tests" / "temp3w",
         extra_sources=[WRAPPER],
-        parameters=cfg.parameters(),
-        plusargs=[f"+temp3w_clk_div={cfg.clk_div}"],
+        parameters={} if build == "default" else BUILDS[build].parameters(),
+        plusargs=[f"+temp3w_build={build}"],
         testcase=testcase,
     )
 
 
+RTL_PENDING = "RTL not yet updated for the specification change"
+# (build, cocotb test) pairs that the RTL does not pass yet, with the reason: each runs alone
+# in a pytest function marked xfail(strict=True); the others of a build run together.
+PENDING: dict[tuple[str, str], str] = {
+    (build, name): RTL_PENDING
+    for build in ("scaled", "fast")
+    for name in ("resolution_masks_th_tl", "alarms_with_hysteresis", "suspect_reading_keeps_alarms",
+                 "register_writes_bits_and_strobes", "config_cpu_one_shot_fixed")
+}
+PENDING[("default", "register_reset_values_and_map")] = RTL_PENDING
+# The default build runs the reset values only (its boot wait alone is 550,000 cycles).
+DEFAULT_TESTS = ["register_reset_values_and_map"]
+
+
+def cocotb_tests():
+    """Names of this module's cocotb tests, in the order they are defined."""
+    tree = ast.parse(Path(__file__).read_text())
+    return [node.name for node in tree.body if isinstance(node, ast.AsyncFunctionDef)
+            and any(ast.unparse(decorator).startswith("cocotb.test") for decorator in node.decorator_list)]
+
+
+def ready_tests(build):
+    names = DEFAULT_TESTS if build == "default" else cocotb_tests()
+    return [name for name in names if (build, name) not in PENDING]
+
+
 def test_temp3w_top_scaled():
     """Every top-level test at the default bus timing, sample period and EEPROM wait scaled."""
-    run_build("temp3w_top_scaled", "temp3w_top_scaled", CFG)
+    run_build("scaled", ready_tests("scaled"))
 
 
 def test_temp3w_top_fast():
     """The fastest legal CLK, shortest sample period and smallest FIFO."""
-    run_build("temp3w_top_fast", "temp3w_top_fast", CFG_FAST)
+    run_build("fast", ready_tests("fast"))
 
+
+if ready_tests("default"):
+
+    def test_temp3w_top_default():
+        """The RTL's default configuration (no parameters): reset values and the register map."""
+        run_build("default", ready_tests("default"))
+
+
+if PENDING:
+
+    @pytest.mark.parametrize("build,name", [
+        pytest.param(build, name, marks=pytest.mark.xfail(strict=True, reason=reason), id=f"{build}-{name}")
+        for (build, name), reason in PENDING.items()])
+    def test_temp3w_top_pending(build, name):
+        """One cocotb test that waits for the RTL, in the build folder of its configuration."""
+        run_build(build, [name])
 
 
 def describe(bench, count=12):
