@@ -93,8 +93,9 @@ module ivory_temp3w_engine
   assign half_end = busy_q && (half_cnt_q == HalfLast);
   assign last_half = (half_idx_q == last_half_q);
   assign half_next = half_idx_q + HalfStep;
-  // The registered read bit of a high phase is the pin value just before CLK rose.
-  assign sample_now = busy_q && half_idx_q[0] == 1'b0 && half_idx_q >= FirstDataHigh &&
+  // The registered read bit of a high phase is the pin value just before CLK rose. Only a
+  // read samples, so the response data of a write or a command is zero.
+  assign sample_now = busy_q && read_q && half_idx_q[0] == 1'b0 && half_idx_q >= FirstDataHigh &&
       half_cnt_q == SampleCnt;
   // Data bit j has its high phase in half period 2(8+j)+2; sampling happens only there.
   assign rx_index = RxIdxW'(half_idx_q[HalfIdxW-1:1] - FirstDataHigh[HalfIdxW-1:1]);
@@ -184,6 +185,9 @@ module ivory_temp3w_engine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(busy_q && read_q && half_idx_q > CmdLastHigh && dq_oe_q))
   else $error("ivory_temp3w_engine: DQ driven in the data phase of a read");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rsp_valid_q && !read_q) || rx_q == '0)
+  else $error("ivory_temp3w_engine: response data on a write or command transfer");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_ready_o && busy_q))
   else $error("ivory_temp3w_engine: ready during a transfer");
