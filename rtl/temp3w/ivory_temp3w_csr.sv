@@ -181,24 +181,25 @@ module ivory_temp3w_csr
   // Shadow and active settings, control
   // ---------------------------------------------------------------------------------------------
 
-  t3w_active_t                 shadow_q;
-  t3w_active_t                 active_q;
-  logic                        apply_pending_q;
-  logic                        reinit_pending_q;
-  logic        [ IrqCount-1:0] irq_enable_q;
-  logic        [ IrqCount-1:0] irq_status_q;
-  logic        [ IrqCount-1:0] irq_status_d;
-  logic        [ IrqCount-1:0] irq_events;
-  logic                        irq_q;
-  logic                        control_write;
-  logic                        clear_minmax;
-  logic        [ConfigNvW-1:0] masked_config;
-  logic        [    TempW-1:0] masked_th;
-  logic        [    TempW-1:0] masked_tl;
-  logic        [         15:0] masked_high;
-  logic        [         15:0] masked_low;
-  logic        [    TempW-1:0] masked_hyst;
-  logic        [ IrqCount-1:0] masked_irq_enable;
+  t3w_active_t                   shadow_q;
+  t3w_active_t                   active_q;
+  logic                          apply_pending_q;
+  logic                          reinit_pending_q;
+  logic        [   IrqCount-1:0] irq_enable_q;
+  logic        [   IrqCount-1:0] irq_status_q;
+  logic        [   IrqCount-1:0] irq_status_d;
+  logic        [   IrqCount-1:0] irq_events;
+  logic                          irq_q;
+  logic                          control_write;
+  logic                          clear_minmax;
+  logic        [  ConfigNvW-1:0] shadow_config;
+  logic        [ResolutionW-1:0] masked_resolution;
+  logic        [      TempW-1:0] masked_th;
+  logic        [      TempW-1:0] masked_tl;
+  logic        [           15:0] masked_high;
+  logic        [           15:0] masked_low;
+  logic        [      TempW-1:0] masked_hyst;
+  logic        [   IrqCount-1:0] masked_irq_enable;
 
   function automatic logic [AxilDataW-1:0] merge(input logic [AxilDataW-1:0] old_value,
                                                  input logic [AxilDataW-1:0] data,
@@ -206,7 +207,11 @@ module ivory_temp3w_csr
     return (old_value & ~mask) | (data & mask);
   endfunction
 
-  assign masked_config = ConfigNvW'(merge(AxilDataW'(shadow_q.config_nv), write_data, write_mask));
+  // CONFIG holds only R1:R0; CPU and 1SHOT always read as the fixed values.
+  assign shadow_config = config_nv_of(shadow_q.resolution);
+  assign masked_resolution = ResolutionW'(merge(
+      AxilDataW'(shadow_config), write_data, write_mask
+  ) >> ConfigResolutionLsb);
   assign masked_th = TempW'(merge(AxilDataW'(shadow_q.th), write_data, write_mask));
   assign masked_tl = TempW'(merge(AxilDataW'(shadow_q.tl), write_data, write_mask));
   assign masked_high = 16'(merge(AxilDataW'(shadow_q.high_limit), write_data, write_mask));
@@ -219,7 +224,7 @@ module ivory_temp3w_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= '{
-          config_nv: ConfigDefault,
+          resolution: ResolutionDefault,
           th: ThDefault,
           tl: TlDefault,
           high_limit: HighLimitDefault,
@@ -227,7 +232,7 @@ module ivory_temp3w_csr
           hysteresis: HysteresisDefault
       };
       active_q <= '{
-          config_nv: ConfigDefault,
+          resolution: ResolutionDefault,
           th: ThDefault,
           tl: TlDefault,
           high_limit: HighLimitDefault,
@@ -243,7 +248,7 @@ module ivory_temp3w_csr
         active_q <= shadow_q;
       end
       if (write_to(write_sel, write_commit, SelConfig)) begin
-        shadow_q.config_nv <= masked_config;
+        shadow_q.resolution <= masked_resolution;
       end
       if (write_to(write_sel, write_commit, SelTh)) begin
         shadow_q.th <= masked_th;
@@ -280,14 +285,14 @@ module ivory_temp3w_csr
   assign active_o = active_q;
   assign apply_req_o = apply_pending_q;
   assign reinit_req_o = reinit_pending_q;
-  assign apply_restart_o = (shadow_q.config_nv != active_q.config_nv) ||
+  assign apply_restart_o = (shadow_q.resolution != active_q.resolution) ||
       (shadow_q.th != active_q.th) || (shadow_q.tl != active_q.tl);
 
   // ---------------------------------------------------------------------------------------------
   // Readings, counters, interrupt
   // ---------------------------------------------------------------------------------------------
 
-  logic [    TempW-1:0] part_config_q;
+  logic [  ConfigW-1:0] part_config_q;
   logic [    TempW-1:0] part_th_q;
   logic [    TempW-1:0] part_tl_q;
   logic [         15:0] temp_q;
@@ -329,7 +334,7 @@ module ivory_temp3w_csr
       high_water_q    <= '0;
     end else begin
       if (reading_i.config_valid) begin
-        part_config_q <= {4'b0000, reading_i.value[7:0]};
+        part_config_q <= reading_i.value[ConfigW-1:0];
       end
       if (reading_i.th_valid) begin
         part_th_q <= reading_i.value;
@@ -430,7 +435,10 @@ module ivory_temp3w_csr
     unique case (read_sel)
       SelId:           read_value = IdValue;
       SelVersion:      read_value = VersionValue;
-      SelParams:       read_value = {11'd0, 5'(CFG.fifo_depth), 16'(CFG.clk_div)};
+      SelParams: begin
+        read_value[ParamsClkDivLsb+:ParamsClkDivW] = ParamsClkDivW'(CFG.clk_div);
+        read_value[ParamsFifoDepthLsb+:LevelW]     = LevelW'(CFG.fifo_depth);
+      end
       SelSampleCycles: read_value = AxilDataW'(CFG.sample_cycles);
       SelEepromWait:   read_value = AxilDataW'(CFG.eeprom_wait_cycles);
       SelControl: begin
@@ -447,7 +455,7 @@ module ivory_temp3w_csr
       end
       SelIrqStatus:    read_value = AxilDataW'(irq_status_q);
       SelIrqEnable:    read_value = AxilDataW'(irq_enable_q);
-      SelConfig:       read_value = AxilDataW'(shadow_q.config_nv);
+      SelConfig:       read_value = AxilDataW'(shadow_config);
       SelTh:           read_value = AxilDataW'(shadow_q.th);
       SelTl:           read_value = AxilDataW'(shadow_q.tl);
       SelHighLimit:    read_value = AxilDataW'(shadow_q.high_limit);
@@ -466,8 +474,8 @@ module ivory_temp3w_csr
       SelEepromWrites: read_value = eeprom_writes_q;
       SelMismatches:   read_value = mismatches_q;
       SelFifoStatus: begin
-        read_value[LevelW-1:0] = fifo_level_i;
-        read_value[8+:LevelW]  = high_water_q;
+        read_value[FifoLevelLsb+:LevelW]     = fifo_level_i;
+        read_value[FifoHighWaterLsb+:LevelW] = high_water_q;
       end
       default:         read_value = '0;
     endcase

@@ -55,56 +55,60 @@ module ivory_temp3w_ctrl
     SFailed       // a step failed its last verify read
   } ctrl_state_e;
 
-  ctrl_state_e                 state_q;
-  ctrl_state_e                 state_d;
-  t3w_step_e                   step_q;
-  t3w_step_e                   step_d;
-  logic         [AttemptW-1:0] attempts_q;
-  logic         [AttemptW-1:0] attempts_d;
-  logic         [   WaitW-1:0] wait_cnt_q;
-  logic         [   WaitW-1:0] wait_cnt_d;
-  logic                        wait_armed_q;
-  logic                        wait_armed_d;
-  logic         [   TimeW-1:0] due_q;
-  logic         [   TimeW-1:0] due_d;
-  logic         [   TimeW-1:0] stamp_q;
-  logic         [   TimeW-1:0] stamp_d;
-  logic                        first_q;
-  logic                        first_d;
-  logic         [         7:0] seq_q;
-  logic         [         7:0] seq_d;
-  logic                        over_q;
-  logic                        over_d;
-  logic                        under_q;
-  logic                        under_d;
-  logic                        req_valid_q;
-  logic                        req_valid_d;
-  req_t                        req_q;
-  req_t                        req_d;
-  logic                        beat_valid_q;
-  logic                        beat_valid_d;
-  beat_t                       beat_q;
-  beat_t                       beat_d;
+  ctrl_state_e                  state_q;
+  ctrl_state_e                  state_d;
+  t3w_step_e                    step_q;
+  t3w_step_e                    step_d;
+  logic         [ AttemptW-1:0] attempts_q;
+  logic         [ AttemptW-1:0] attempts_d;
+  logic         [    WaitW-1:0] wait_cnt_q;
+  logic         [    WaitW-1:0] wait_cnt_d;
+  logic                         wait_armed_q;
+  logic                         wait_armed_d;
+  logic         [    TimeW-1:0] due_q;
+  logic         [    TimeW-1:0] due_d;
+  logic         [    TimeW-1:0] stamp_q;
+  logic         [    TimeW-1:0] stamp_d;
+  logic                         first_q;
+  logic                         first_d;
+  logic         [     SeqW-1:0] seq_q;
+  logic         [     SeqW-1:0] seq_d;
+  logic                         over_q;
+  logic                         over_d;
+  logic                         under_q;
+  logic                         under_d;
+  logic                         req_valid_q;
+  logic                         req_valid_d;
+  req_t                         req_q;
+  req_t                         req_d;
+  logic                         beat_valid_q;
+  logic                         beat_valid_d;
+  beat_t                        beat_q;
+  beat_t                        beat_d;
 
-  logic                        rsp_take;
-  logic         [   TempW-1:0] rdata;
-  logic                        step_match;
-  logic         [   TimeW-1:0] due_diff;
-  logic                        due_now;
-  logic                        ack_window;
-  logic                        restart;
-  logic                        reading_take;
-  logic                        temp_suspect;
-  logic                        temp_out_of_range;
-  logic signed  [    CmpW-1:0] temp_wide;
-  logic signed  [    CmpW-1:0] high_wide;
-  logic signed  [    CmpW-1:0] low_wide;
-  logic signed  [    CmpW-1:0] hyst_wide;
-  logic                        over_next;
-  logic                        under_next;
-  logic                        config_lost;
-  t3w_event_t                  event_d;
-  t3w_reading_t                reading_d;
+  logic                         rsp_take;
+  logic         [    TempW-1:0] rdata;
+  logic         [ConfigNvW-1:0] config_nv;
+  logic         [    TempW-1:0] th_tl_mask;
+  logic         [    TempW-1:0] th_write;
+  logic         [    TempW-1:0] tl_write;
+  logic                         step_match;
+  logic         [    TimeW-1:0] due_diff;
+  logic                         due_now;
+  logic                         ack_window;
+  logic                         restart;
+  logic                         reading_take;
+  logic                         temp_suspect;
+  logic                         temp_out_of_range;
+  logic signed  [     CmpW-1:0] temp_wide;
+  logic signed  [     CmpW-1:0] high_wide;
+  logic signed  [     CmpW-1:0] low_wide;
+  logic signed  [     CmpW-1:0] hyst_wide;
+  logic                         over_next;
+  logic                         under_next;
+  logic                         config_lost;
+  t3w_event_t                   event_d;
+  t3w_reading_t                 reading_d;
 
   // ---------------------------------------------------------------------------------------------
   // Transfers of the init steps
@@ -131,7 +135,7 @@ module ivory_temp3w_ctrl
     return req;
   endfunction
 
-  function automatic req_t write_req(input t3w_step_e step, input logic [ConfigNvW-1:0] config_nv,
+  function automatic req_t write_req(input t3w_step_e step, input logic [ConfigNvW-1:0] nv_bits,
                                      input logic [TempW-1:0] th, input logic [TempW-1:0] tl);
     req_t req;
     req = '0;
@@ -150,7 +154,7 @@ module ivory_temp3w_ctrl
         // THF and TLF are written as zero; DONE and NVB are read only.
         req.cmd   = CmdWriteConfig;
         req.len   = Len8;
-        req.wdata = TempW'(config_nv);
+        req.wdata = TempW'(nv_bits);
       end
     endcase
     return req;
@@ -169,11 +173,18 @@ module ivory_temp3w_ctrl
   assign rsp_take = eng_rsp_valid_i;
   assign rdata = eng_rsp_i.rdata;
 
+  // The part keeps TH and TL only to the active resolution, so they are written with the
+  // lower bits cleared and compared under the same mask.
+  assign config_nv = config_nv_of(active_i.resolution);
+  assign th_tl_mask = th_tl_mask_of(active_i.resolution);
+  assign th_write = active_i.th & th_tl_mask;
+  assign tl_write = active_i.tl & th_tl_mask;
+
   always_comb begin
     unique case (step_q)
-      StepTh:  step_match = (rdata == active_i.th);
-      StepTl:  step_match = (rdata == active_i.tl);
-      default: step_match = (rdata[ConfigNvW-1:0] == active_i.config_nv);
+      StepTh:  step_match = ((rdata & th_tl_mask) == th_write);
+      StepTl:  step_match = ((rdata & th_tl_mask) == tl_write);
+      default: step_match = (rdata[ConfigNvW-1:0] == config_nv);
     endcase
   end
 
@@ -188,22 +199,26 @@ module ivory_temp3w_ctrl
   assign low_wide = CmpW'($signed(active_i.low_limit));
   assign hyst_wide = $signed({{(CmpW - TempW) {1'b0}}, active_i.hysteresis});
 
+  // An all-ones reading is what a broken sensor link returns: it leaves both alarms as they
+  // are, so a floating DQ cannot clear an active over-temperature.
   always_comb begin
-    over_next = over_q;
-    if (temp_wide > high_wide) begin
-      over_next = 1'b1;
-    end else if (temp_wide <= high_wide - hyst_wide) begin
-      over_next = 1'b0;
-    end
+    over_next  = over_q;
     under_next = under_q;
-    if (temp_wide < low_wide) begin
-      under_next = 1'b1;
-    end else if (temp_wide >= low_wide + hyst_wide) begin
-      under_next = 1'b0;
+    if (!temp_suspect) begin
+      if (temp_wide > high_wide) begin
+        over_next = 1'b1;
+      end else if (temp_wide <= high_wide - hyst_wide) begin
+        over_next = 1'b0;
+      end
+      if (temp_wide < low_wide) begin
+        under_next = 1'b1;
+      end else if (temp_wide >= low_wide + hyst_wide) begin
+        under_next = 1'b0;
+      end
     end
   end
 
-  assign config_lost = (rdata[ConfigNvW-1:0] != active_i.config_nv);
+  assign config_lost = (rdata[ConfigNvW-1:0] != config_nv);
 
   // A reading falls due once timebase_i has reached the due time (wrap-safe compare).
   assign due_diff = timebase_i - due_q;
@@ -291,12 +306,12 @@ module ivory_temp3w_ctrl
             end else begin
               state_d     = SInitWrite;
               req_valid_d = 1'b1;
-              req_d       = write_req(step_q, active_i.config_nv, active_i.th, active_i.tl);
+              req_d       = write_req(step_q, config_nv, th_write, tl_write);
             end
           end else begin
             state_d     = SInitWrite;
             req_valid_d = 1'b1;
-            req_d       = write_req(step_q, active_i.config_nv, active_i.th, active_i.tl);
+            req_d       = write_req(step_q, config_nv, th_write, tl_write);
           end
         end
       end
@@ -362,7 +377,7 @@ module ivory_temp3w_ctrl
           beat_d.flags[FlagFirst]   = first_q;
           beat_d.flags[FlagOver]    = over_next;
           beat_d.flags[FlagUnder]   = under_next;
-          seq_d                     = seq_q + 8'd1;
+          seq_d                     = seq_q + SeqW'(1);
           first_d                   = 1'b0;
           state_d                   = SReadConfig;
           req_valid_d               = 1'b1;
@@ -530,6 +545,28 @@ module ivory_temp3w_ctrl
       under_q
   ))
   else $error("ivory_temp3w_ctrl: alarm changed without a reading");
+
+  // A SUSPECT reading keeps both alarms. One expression, so that formal tools take it too.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(reading_take && temp_suspect) || (over_d == over_q && under_d == under_q))
+  else $error("ivory_temp3w_ctrl: a SUSPECT reading changed an alarm");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reading_take && temp_suspect |=> $stable(
+      over_q
+  ) && $stable(
+      under_q
+  ))
+  else $error("ivory_temp3w_ctrl: alarm changed after a SUSPECT reading");
+
+  // Writes carry CPU = 1, 1SHOT = 0, and no TH or TL bit below the active resolution.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(req_valid_q && req_q.cmd == CmdWriteConfig) || req_q.wdata == TempW'(config_nv))
+  else $error("ivory_temp3w_ctrl: configuration write differs from the fixed mode bits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(req_valid_q && (req_q.cmd == CmdWriteTh || req_q.cmd == CmdWriteTl)) ||
+      (req_q.wdata & ~th_tl_mask) == '0)
+  else $error("ivory_temp3w_ctrl: TH or TL written with bits below the resolution");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_q |=> !beat_valid_q)
   else $error("ivory_temp3w_ctrl: beat offered in two consecutive cycles");

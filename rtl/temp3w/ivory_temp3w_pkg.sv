@@ -17,11 +17,12 @@ package ivory_temp3w_pkg;
     int unsigned fifo_depth;          // stream FIFO entries, 2..16
   } temp3w_cfg_t;
 
-  // 1 MHz CLK; 750 ms, the 12-bit conversion time tTC; 10 ms, the EEPROM write time tWR.
+  // 1 MHz CLK; 750 ms, the 12-bit conversion time tTC; 11 ms, the EEPROM write time tWR of
+  // 10 ms plus 10 % so that a fast clock still waits it out.
   localparam temp3w_cfg_t Temp3wCfgDefault = '{
       clk_div: 50,
       sample_cycles: 37_500_000,
-      eeprom_wait_cycles: 500_000,
+      eeprom_wait_cycles: 550_000,
       fifo_depth: 4
   };
 
@@ -48,6 +49,7 @@ package ivory_temp3w_pkg;
   localparam int unsigned AttemptW = 3;  // holds 0..InitRetries+1
   localparam int unsigned TempW = 12;  // temperature, TH and TL width
   localparam int unsigned TimeW = 32;  // time base and timestamp width
+  localparam int unsigned SeqW = 8;  // reading sequence number width
   localparam int unsigned BeatW = 64;  // AXI4-Stream data width
   localparam int unsigned LevelW = 5;  // FIFO level, 0..MaxFifoDepth
   localparam int unsigned AxilAddrW = 12;  // AXI4-Lite byte address width
@@ -67,12 +69,32 @@ package ivory_temp3w_pkg;
   localparam logic [7:0] CmdWriteConfig = 8'h0C;
 
   // R1, R0, CPU and 1SHOT are the EEPROM bits of the configuration register.
+  localparam int unsigned ConfigW = 8;
   localparam int unsigned ConfigNvW = 4;
-  localparam logic [7:0] ConfigNvMask = 8'h0F;
+  localparam logic [ConfigW-1:0] ConfigNvMask = 8'h0F;
+  // R1:R0 select 9 to 12 bits; only they come from the register block. CPU = 1 (stand-alone
+  // mode off) and 1SHOT = 0 (continuous conversion) are fixed by the block's operation.
+  localparam int unsigned ResolutionW = 2;
+  localparam int unsigned ConfigResolutionLsb = 2;
+  localparam logic [ResolutionW-1:0] Resolution12 = 2'b11;
+  localparam logic ConfigCpu = 1'b1;
+  localparam logic ConfigOneShot = 1'b0;
 
-  // Reset values of the shadow and active settings: 12-bit resolution, stand-alone mode off,
-  // continuous conversion; TH +125 degC and TL -55 degC; limits at the part's range.
-  localparam logic [ConfigNvW-1:0] ConfigDefault = 4'hE;
+  // EEPROM bits of the configuration byte the controller writes and expects.
+  function automatic logic [ConfigNvW-1:0] config_nv_of(input logic [ResolutionW-1:0] resolution);
+    return {resolution, ConfigCpu, ConfigOneShot};
+  endfunction
+
+  // TH and TL bits in use at a resolution: the part forces the bits below it to zero.
+  function automatic logic [TempW-1:0] th_tl_mask_of(input logic [ResolutionW-1:0] resolution);
+    logic [TempW-1:0] all_bits;
+    all_bits = '1;
+    return all_bits << (Resolution12 - resolution);
+  endfunction
+
+  // Reset values of the shadow and active settings: 12-bit resolution; TH +125 degC and TL
+  // -55 degC; limits at the part's range.
+  localparam logic [ResolutionW-1:0] ResolutionDefault = Resolution12;
   localparam logic [TempW-1:0] ThDefault = 12'h7D0;
   localparam logic [TempW-1:0] TlDefault = 12'hC90;
   localparam logic [15:0] HighLimitDefault = 16'h07D0;
@@ -112,12 +134,12 @@ package ivory_temp3w_pkg;
 
   // Active settings, copied from the shadows at an apply.
   typedef struct packed {
-    logic [ConfigNvW-1:0] config_nv;
-    logic [TempW-1:0]     th;
-    logic [TempW-1:0]     tl;
-    logic [15:0]          high_limit;  // signed, 1/16 degC
-    logic [15:0]          low_limit;   // signed, 1/16 degC
-    logic [TempW-1:0]     hysteresis;  // unsigned, 1/16 degC
+    logic [ResolutionW-1:0] resolution;  // R1:R0
+    logic [TempW-1:0]       th;
+    logic [TempW-1:0]       tl;
+    logic [15:0]            high_limit;  // signed, 1/16 degC
+    logic [15:0]            low_limit;   // signed, 1/16 degC
+    logic [TempW-1:0]       hysteresis;  // unsigned, 1/16 degC
   } t3w_active_t;
 
   // Controller state as reported in STATUS.STATE.
@@ -169,7 +191,7 @@ package ivory_temp3w_pkg;
 
   // Stream beat (AXI4-Stream tdata), least significant field last.
   typedef struct packed {
-    logic [7:0]       seq;        // [63:56]
+    logic [SeqW-1:0]  seq;        // [63:56]
     logic [7:0]       flags;      // [55:48]
     logic [15:0]      temp;       // [47:32] sign-extended 12-bit reading
     logic [TimeW-1:0] timestamp;  // [31:0]
@@ -255,6 +277,13 @@ package ivory_temp3w_pkg;
   localparam int unsigned CtrlApply = 0;
   localparam int unsigned CtrlReinit = 1;
   localparam int unsigned CtrlClearMinMax = 2;
+
+  // PARAMS and FIFO_STATUS fields.
+  localparam int unsigned ParamsClkDivLsb = 0;  // [15:0]
+  localparam int unsigned ParamsClkDivW = 16;
+  localparam int unsigned ParamsFifoDepthLsb = 16;  // [20:16], LevelW bits
+  localparam int unsigned FifoLevelLsb = 0;  // [4:0], LevelW bits
+  localparam int unsigned FifoHighWaterLsb = 8;  // [12:8], LevelW bits
 
   // STATUS fields.
   localparam int unsigned StatusStateLsb = 0;  // [1:0]
