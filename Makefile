@@ -163,3 +163,13 @@ lint-temp3w-tb:
 	  echo "slang -Werror -F $(TEMP3W_FILELIST) $$wrapper --top $$top $$gflags"; \
 	  slang -Werror -F $(TEMP3W_FILELIST) $$wrapper --top $$top $$gflags; \
 	done
+
+# ---- formal: every tests/*/formal/*.sby proved by SymbiYosys in prove mode (build/formal) ----
+FORMAL_SBY  := $(sort $(wildcard tests/*/formal/*.sby))
+FORMAL_JOBS ?= $(NPROC)
+
+.PHONY: formal
+formal:
+	@$(call need,sby)
+	$(PYTHON) tests/accel_seq/formal/run_formal.py --jobs $(FORMAL_JOBS) --build $(BUILD)/formal \
+	  $(FORMAL_SBY)
