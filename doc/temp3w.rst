@@ -587,13 +587,14 @@ request starts at once (RST rises in the next cycle). ``rsp_valid_o`` pulses onc
 request, in cycle R_(n-1) + 2.
 
 ``ivory_temp3w_ctrl`` (``req_t``, ``rsp_t``, ``beat_t`` = ``t3w_beat_t``): ``clk_i``,
-``rst_ni``; ``timebase_i``; ``active_i`` (``t3w_active_t``: config, TH, TL, limits,
-hysteresis); ``apply_req_i``, ``apply_restart_i`` (the shadow CONFIG/TH/TL differ from the
-active ones), ``apply_ack_o``, ``reinit_req_i``, ``reinit_ack_o``; the engine's request and
-response ports; ``beat_valid_o``, ``beat_o`` (registered); ``reading_o``
-(``t3w_reading_t``, valid in the cycle a response is taken: the reading and its checks,
-or a register value read from the part); ``event_o`` (``t3w_event_t``, one-cycle pulses in
-that same cycle); ``status_o`` (``t3w_status_t``); ``over_temp_o``, ``under_temp_o``.
+``rst_ni``; ``timebase_i``; ``active_i`` (``t3w_active_t``: resolution R1:R0, TH, TL,
+limits, hysteresis); ``apply_req_i``, ``apply_restart_i`` (the shadow R1:R0, TH or TL
+differ from the active ones), ``apply_ack_o``, ``reinit_req_i``, ``reinit_ack_o``; the
+engine's request and response ports; ``beat_valid_o``, ``beat_o`` (registered);
+``reading_o`` (``t3w_reading_t``, valid in the cycle a response is taken: the reading and
+its checks, or a register value read from the part); ``event_o`` (``t3w_event_t``,
+one-cycle pulses in that same cycle); ``status_o`` (``t3w_status_t``); ``over_temp_o``,
+``under_temp_o``.
 
 ``ivory_temp3w_fifo`` (``beat_t``): ``clk_i``, ``rst_ni``; ``push_valid_i``, ``push_beat_i``;
 ``m_axis_tdata_o``, ``m_axis_tvalid_o``, ``m_axis_tready_i``, ``m_axis_tlast_o``; ``drop_o``
