@@ -4,8 +4,8 @@ The DS1626 model answers on the pins and the bus monitor checks the data sheet's
 the exact cycle counts of section 4.2. Checked here: every transfer shape with random data,
 the request handshake (RST rises at the edge that takes the request; back-to-back requests
 keep a gap of exactly 2H), the response pulse in cycle R_(n-1) + 2 with the bits the part put
-on DQ (all zero for a write or command-only transfer), and reset at random points (RST low, CLK high, DQ released at once; the engine starts
-again in the gap).
+on DQ (all zero for a write or command-only transfer), and reset at random points (RST low,
+CLK high, DQ released at once; the engine starts again in the gap).
 """
 
 from __future__ import annotations
@@ -279,12 +279,9 @@ BUILDS = {
     "default": ("temp3w_engine_div50", "temp3w_engine_default", 50),
     "fastest": ("temp3w_engine_div30", "temp3w_engine_fastest", 30),
 }
-RTL_PENDING = "RTL not yet updated for the specification change"
 # (build, cocotb test) pairs that the RTL does not pass yet, with the reason: each runs alone
 # in a pytest function marked xfail(strict=True); the others of a build run together.
-PENDING: dict[tuple[str, str], str] = {
-    (build, name): RTL_PENDING for build in BUILDS for name in ("every_shape_random_data", "all_ones_and_zeros")
-}
+PENDING: dict[tuple[str, str], str] = {}
 
 
 def cocotb_tests():

@@ -206,7 +206,8 @@ async def resolution_masks_th_tl(dut):
     low_only = replace_settings(settings, th=th ^ (1 << rng.randrange(3 - resolution)))
     applies.append((await bench.apply_in_idle(low_only), low_only))
     readings = len(bench.readings())
-    await bench.wait_for(lambda: len(bench.readings()) >= readings + 3, init_ns(cfg, 0) // CLK_NS, what="readings")
+    await bench.wait_for(lambda: len(bench.readings()) >= readings + 3,
+                         init_ns(cfg, 0) // CLK_NS + 3 * cfg.sample_cycles, what="3 readings after the APPLY")
     await Timer(cfg.half * 100 * CLK_NS, unit="ns")
     restarted = len([t for t in bench.monitor.completed() if t.command == model.CMD_START_CONVERT])
     assert restarted == starts + 1, "an APPLY of TH bits below the resolution did not restart init"
@@ -764,8 +765,8 @@ async def config_cpu_one_shot_fixed(dut):
     await bench.wait_for(lambda: bench.part.nv_config == byte, init_ns(cfg, 1) // CLK_NS, what="the new configuration")
     converted = len(bench.part.conversions)
     readings = len(bench.readings())
-    await bench.wait_for(lambda: len(bench.readings()) >= readings + 4, init_ns(cfg, 1) // CLK_NS + 5 * cfg.sample_cycles,
-                         what="readings at the new resolution")
+    await bench.wait_for(lambda: len(bench.readings()) >= readings + 4,
+                         init_ns(cfg, 1) // CLK_NS + 5 * cfg.sample_cycles, what="readings at the new resolution")
     await Timer(cfg.half * 100 * CLK_NS, unit="ns")
     config_writes = [t.write_value for t in bench.monitor.completed() if t.command == model.CMD_WRITE_CONFIG]
     assert config_writes[-1] == byte, f"Write Config {config_writes[-1]:#x}, specification {byte:#x}"
@@ -859,16 +860,9 @@ def run_build(build, testcase):
     )
 
 
-RTL_PENDING = "RTL not yet updated for the specification change"
 # (build, cocotb test) pairs that the RTL does not pass yet, with the reason: each runs alone
 # in a pytest function marked xfail(strict=True); the others of a build run together.
-PENDING: dict[tuple[str, str], str] = {
-    (build, name): RTL_PENDING
-    for build in ("scaled", "fast")
-    for name in ("resolution_masks_th_tl", "alarms_with_hysteresis", "suspect_reading_keeps_alarms",
-                 "register_writes_bits_and_strobes", "config_cpu_one_shot_fixed")
-}
-PENDING[("default", "register_reset_values_and_map")] = RTL_PENDING
+PENDING: dict[tuple[str, str], str] = {}
 # The default build runs the reset values only (its boot wait alone is 550,000 cycles).
 DEFAULT_TESTS = ["register_reset_values_and_map"]
 
