@@ -72,7 +72,6 @@ SENS_SAMPLES = 0x2C
 SENS_DROPS = 0x30
 SENS_WATCHDOG_EVENTS = 0x34
 IRQ_APPLY_DONE = 5
-STATUS_STATE_MASK = 0x7
 
 CFG = model.Config()
 POLLED = 0
@@ -88,7 +87,6 @@ SAMPLE_READ_NCS = CFG.sample_read_cycles()  # 684
 ONE_BYTE_NCS = CFG.one_byte_cycles()  # 204
 GAP = CFG.gap_cycles()  # 12
 SAMPLE_READ_SLOT = SAMPLE_READ_NCS + GAP  # 696
-ONE_BYTE_SLOT = ONE_BYTE_NCS + GAP  # 216
 # Response, the controller's next request, the grant and the hand-over to the engine.
 HANDOVER_SLACK_CYCLES = fe.BUS_SLACK_CYCLES
 INIT_ACCESSES = len(model.expected_init_transactions())
