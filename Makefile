@@ -122,3 +122,38 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# ---------------------------------------------------------------------------------------------
+# Layout sign-off figures and gate-level runs of the flow's netlist (after make pnr).
+# ---------------------------------------------------------------------------------------------
+.PHONY: pnr-report gl-test gl-xstart
+
+PNR_DESIGN   = $(shell sed -n 's/^export DESIGN_NAME *= *//p' $(PNR_CONFIG))
+PNR_PLATFORM = $(shell sed -n 's/^export PLATFORM *= *//p' $(PNR_CONFIG))
+PNR_RESULTS  = $(PNR_DIR)/results/$(PNR_PLATFORM)/$(PNR_DESIGN)/base
+# The final netlist (buffers, clock tree and hold cells included); GL_NETLIST=<file> picks
+# another, such as the synthesized $(PNR_RESULTS)/1_2_yosys.v.
+GL_NETLIST  ?= $(PNR_RESULTS)/6_final.v
+
+# Slack per corner, routing, DRC and cell figures of the finished layout; fails on any
+# negative slack, unrouted net or router DRC violation (flow/pnr_report.tcl and .py).
+pnr-report:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME must name OpenROAD-flow-scripts' flow folder" >&2; exit 1; }
+	@$(call need,openroad)
+	@test -f $(PNR_RESULTS)/6_final.odb || \
+	  { echo "error: no finished layout in $(PNR_RESULTS): run make pnr first" >&2; exit 1; }
+	TMPDIR=/tmp $(MAKE) -s -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(PNR_DIR) RUN_SCRIPT=$(abspath flow/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report \
+	  run >/dev/null
+	$(PYTHON) flow/pnr_report.py $(PNR_CONFIG) $(PNR_DIR)
+
+# Steady streaming of four sensors on the netlist, shortened to four data-ready periods.
+gl-test:
+	@$(call need,iverilog)
+	TMPDIR=/tmp $(PYTHON) tests/accel_seq/gate/run_gl.py $(GL_NETLIST) gl_steady_streaming
+
+# The netlist from X in Icarus: after reset every control output is 0 or 1.
+gl-xstart:
+	@$(call need,iverilog)
+	TMPDIR=/tmp $(PYTHON) tests/accel_seq/gate/run_gl.py $(GL_NETLIST) gl_xstart
