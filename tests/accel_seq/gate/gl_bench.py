@@ -17,6 +17,7 @@ from cocotb.triggers import FallingEdge, Timer
 from test_top_streaming import (
     ODR_PERIOD_CYCLES,
     Bench,
+    check_arrival_phases,
     check_no_loss,
     check_timebase,
     random_phases,
@@ -71,6 +72,8 @@ async def gl_steady_streaming(dut):
     await check_timebase(bench)
     expectation = bench.finish()
     check_no_loss(bench, expectation, GL_PERIODS)
+    errors = check_arrival_phases(bench)
+    assert not errors, "\n".join(errors)
     beats = len(bench.scoreboard.received)
     dut._log.info("gate level: %d beats equal to the model over %d periods", beats, GL_PERIODS)
     assert beats == 4 * GL_PERIODS, f"{beats} beats, expected {4 * GL_PERIODS}"
