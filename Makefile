@@ -184,6 +184,7 @@ pnr-report:
 	@$(call need,openroad)
 	@test -f $(PNR_RESULTS)/6_final.odb || \
 	  { echo "error: no finished layout in $(PNR_RESULTS): run make pnr first" >&2; exit 1; }
+	rm -f $(PNR_DIR)/logs/$(PNR_PLATFORM)/$(PNR_DESIGN)/base/pnr_report.log
 	TMPDIR=/tmp $(MAKE) -s -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(PNR_DIR) RUN_SCRIPT=$(abspath flow/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report \
 	  run >/dev/null
