@@ -90,11 +90,19 @@ One packed struct, ``ivory_accel_pkg::accel_cfg_t``, passed to every unit as par
 field                default   legal range             meaning
 ===================  ========  ======================  =====================================
 ``num_sensors``      4         1 .. 8                  sensors on the bus
-``sclk_div``         12        even, >= 6              clk_i cycles per SCLK period
-``glitch_cycles``    8         >= 1                    high samples that qualify INT (160 ns)
+``sclk_div``         12        even, 6 .. 254          clk_i cycles per SCLK period
+``glitch_cycles``    8         1 .. 255                high samples that qualify INT (160 ns)
 ``watchdog_cycles``  31,250    >= 1                    two 3200 Hz periods without data-ready
 ``fifo_depth``       16        2 .. 32                 sample FIFO entries
 ===================  ========  ======================  =====================================
+
+The range limits are named constants in the package (``MinSclkDiv``, ``MaxSclkDiv``,
+``MinGlitchCycles``, ``MaxGlitchCycles``, ``MaxSensors``, ``MinFifoDepth``, ``MaxFifoDepth``)
+and ``ivory_accel_seq`` checks them at elaboration. The upper limits of ``sclk_div`` and
+``glitch_cycles`` are those of their 8-bit fields in the CONFIG register (section 10), which
+therefore shows every legal value whole. ``sclk_div`` below 10 at 50 MHz gives SCLK above
+5 MHz, beyond the ADXL345's f_SCLK maximum (ADXL345 data sheet, SPI timing table): such
+values are legal for the block but not for that sensor.
 
 Other figures are named constants in the package: ``SyncStages`` = 2, ``InitEntries`` = 8,
 ``InitRetries`` = 3, ``PollPeriodDefault`` = 15,625 cycles, ``MaxBurstBytes`` = 6.
@@ -389,7 +397,7 @@ offset  name            access  reset         fields
 0x004   VERSION         RO      0x00010000    [31:16] major, [15:0] minor
 0x008   CONFIG          RO      from CFG      [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH,
                                               [23:16] SCLK_DIV, [31:24] GLITCH_CYCLES
-                                              (low 8 bits of each)
+                                              (each whole: section 3's ranges fit)
 0x00C   WATCHDOG        RO      from CFG      WATCHDOG_CYCLES
 0x010   APPLY           W1S     0             [0] write 1: request apply; reads 1 while
                                               pending

@@ -12,8 +12,8 @@ package ivory_accel_pkg;
   // The one configuration struct. Every unit takes it as parameter CFG.
   typedef struct packed {
     int unsigned num_sensors;      // sensors on the bus, 1..8
-    int unsigned sclk_div;         // clk_i cycles per SCLK period, even, at least 6
-    int unsigned glitch_cycles;    // consecutive synchronized high samples that qualify INT
+    int unsigned sclk_div;         // clk_i cycles per SCLK period, even, 6..254
+    int unsigned glitch_cycles;    // consecutive synchronized high samples that qualify INT, 1..255
     int unsigned watchdog_cycles;  // cycles without data-ready before a sensor is stale
     int unsigned fifo_depth;       // sample FIFO entries, 2..32
   } accel_cfg_t;
@@ -26,9 +26,13 @@ package ivory_accel_pkg;
       fifo_depth: 16
   };
 
-  // Legal ranges, checked at elaboration by ivory_accel_seq.
+  // Legal ranges, checked at elaboration by ivory_accel_seq. The upper limits of SCLK_DIV
+  // and GLITCH_CYCLES are those of their 8-bit fields in the CONFIG register.
   localparam int unsigned MaxSensors = 8;
   localparam int unsigned MinSclkDiv = 6;
+  localparam int unsigned MaxSclkDiv = 254;
+  localparam int unsigned MinGlitchCycles = 1;
+  localparam int unsigned MaxGlitchCycles = 255;
   localparam int unsigned MinFifoDepth = 2;
   localparam int unsigned MaxFifoDepth = 32;
 

@@ -55,11 +55,13 @@ module ivory_accel_seq
   if (CFG.num_sensors < 1 || CFG.num_sensors > MaxSensors) begin : g_bad_num_sensors
     $error("CFG.num_sensors must be 1..%0d", MaxSensors);
   end
-  if (CFG.sclk_div < MinSclkDiv || CFG.sclk_div % 2 != 0) begin : g_bad_sclk_div
-    $error("CFG.sclk_div must be even and at least %0d", MinSclkDiv);
+  if (CFG.sclk_div < MinSclkDiv || CFG.sclk_div > MaxSclkDiv || CFG.sclk_div % 2 != 0)
+  begin : g_bad_sclk_div
+    $error("CFG.sclk_div must be even and %0d..%0d", MinSclkDiv, MaxSclkDiv);
   end
-  if (CFG.glitch_cycles < 1) begin : g_bad_glitch_cycles
-    $error("CFG.glitch_cycles must be at least 1");
+  if (CFG.glitch_cycles < MinGlitchCycles || CFG.glitch_cycles > MaxGlitchCycles)
+  begin : g_bad_glitch_cycles
+    $error("CFG.glitch_cycles must be %0d..%0d", MinGlitchCycles, MaxGlitchCycles);
   end
   if (CFG.watchdog_cycles < 1) begin : g_bad_watchdog_cycles
     $error("CFG.watchdog_cycles must be at least 1");

@@ -75,6 +75,13 @@ module ivory_csr
       | (AxilDataW'(CFG.glitch_cycles[ConfigFieldW-1:0]) << ConfigGlitchLsb);
   localparam logic [AxilDataW-1:0] WatchdogWord = AxilDataW'(CFG.watchdog_cycles);
 
+  // CONFIG shows SCLK_DIV, GLITCH_CYCLES and FIFO_DEPTH whole in 8-bit fields: their legal
+  // ranges end where the fields do.
+  if (CFG.sclk_div > MaxSclkDiv || CFG.glitch_cycles > MaxGlitchCycles
+      || CFG.fifo_depth > MaxFifoDepth) begin : gen_config_fields_check
+    $error("ivory_csr: CFG.sclk_div, glitch_cycles or fifo_depth does not fit its CONFIG field");
+  end
+
   // The decoder relies on the sensor index fitting its field and REINIT in one byte lane.
   if (NumSensors < 1 || NumSensors > MaxSensors) begin : gen_num_sensors_check
     $error("ivory_csr: CFG.num_sensors must be 1 to %0d", MaxSensors);

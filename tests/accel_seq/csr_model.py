@@ -101,6 +101,19 @@ class CsrConfig:
     watchdog_cycles: int = 31250
     fifo_depth: int = 16
 
+    def __post_init__(self):
+        # Section 3's legal ranges; CONFIG shows each of these fields whole.
+        if not 1 <= self.num_sensors <= 8:
+            raise ValueError(f"num_sensors {self.num_sensors} outside 1..8")
+        if not (6 <= self.sclk_div <= 254 and self.sclk_div % 2 == 0):
+            raise ValueError(f"sclk_div {self.sclk_div} not even in 6..254")
+        if not 1 <= self.glitch_cycles <= 255:
+            raise ValueError(f"glitch_cycles {self.glitch_cycles} outside 1..255")
+        if not 1 <= self.watchdog_cycles <= 0xFFFF_FFFF:
+            raise ValueError(f"watchdog_cycles {self.watchdog_cycles} outside 1..2^32-1")
+        if not 2 <= self.fifo_depth <= 32:
+            raise ValueError(f"fifo_depth {self.fifo_depth} outside 2..32")
+
     @property
     def sensor_mask(self) -> int:
         return (1 << self.num_sensors) - 1
@@ -135,10 +148,10 @@ def sensor_reg_addr(sensor: int, offset: int) -> int:
 def register_map(cfg: CsrConfig) -> dict[int, RegDef]:
     """Every mapped register by word-aligned byte offset."""
     config_word = (
-        (cfg.num_sensors & 0xF)
-        | (cfg.fifo_depth & 0xFF) << 8
-        | (cfg.sclk_div & 0xFF) << 16
-        | (cfg.glitch_cycles & 0xFF) << 24
+        cfg.num_sensors
+        | cfg.fifo_depth << 8
+        | cfg.sclk_div << 16
+        | cfg.glitch_cycles << 24
     )
     regs = [
         RegDef("ID", REG_ID, RO, WORD_MASK, ID_VALUE),

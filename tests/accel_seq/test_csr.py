@@ -45,6 +45,8 @@ WORD_MASK = 0xFFFF_FFFF
 CONFIGS = {
     "default": CsrConfig(num_sensors=4, sclk_div=12, glitch_cycles=8, watchdog_cycles=31250, fifo_depth=16),
     "n8": CsrConfig(num_sensors=8, sclk_div=8, glitch_cycles=3, watchdog_cycles=100000, fifo_depth=32),
+    # The ends of section 3's ranges: CONFIG shows SCLK_DIV 254 and GLITCH_CYCLES 255 whole.
+    "limits": CsrConfig(num_sensors=2, sclk_div=254, glitch_cycles=255, watchdog_cycles=1, fifo_depth=2),
 }
 HANDSHAKE_LIMIT = 64  # cycles a valid may wait for ready before the test fails
 REINIT_SLACK = 2  # cycles after the B handshake in which a REINIT pulse may still appear
@@ -1411,5 +1413,25 @@ def test_csr_n8():
             "shadow_and_apply",
             "reinit_pulses",
             "random_register_sequence",
+        ],
+    )
+
+
+def test_csr_range_limits():
+    """CONFIG and WATCHDOG at the ends of the configuration ranges, and the map around them."""
+    import simrun
+
+    simrun.run(
+        toplevel="tb_csr_cfg",
+        test_module="test_csr",
+        build_name="csr_limits",
+        seed_name="csr_range_limits",
+        sources=SOURCES,
+        extra_sources=[WRAPPER],
+        parameters=build_parameters(CONFIGS["limits"]),
+        plusargs=["+csr_config=limits"],
+        testcase=[
+            "reset_values_and_access_types",
+            "slverr_whole_space",
         ],
     )
