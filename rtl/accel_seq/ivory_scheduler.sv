@@ -193,47 +193,122 @@ module ivory_scheduler
   // -----------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Port-level monitor: requests, grants, hand-overs to the engine and responses as seen at
+  // the ports, counted apart from the design's own state. Shared by the concurrent checks
+  // that the simulations run and by the one-expression forms that the formal proof reads.
   localparam int unsigned WaitW = SensorIdxW + 1;
   localparam logic [WaitW-1:0] WaitMax = WaitW'(NumSensors - 1);
 
-  // Transfers granted minus responses seen, counted apart from the design's own busy flag.
+  logic [NumSensors-1:0] mon_data_req;
+  logic [NumSensors-1:0] mon_maint_req;
+  logic [NumSensors-1:0] mon_data_grant;
+  logic mon_grant;
+  logic [SensorIdxW-1:0] mon_grant_index;
+  logic mon_handover;
+  // Transfers granted minus responses seen.
   logic [1:0] in_flight_q;
-  // Per sensor: DATA grants to other sensors while this one's DATA request was pending.
+  // The granted transfer has been taken by the engine.
+  logic handed_q;
+  logic grant_past_q;
+  logic apply_ack_past_q;
+  logic rsp_past_q;
+  // The last grant as seen at the ports: sensor and request in the granting cycle.
+  logic [SensorIdxW-1:0] cap_sensor_q;
+  ctrl_req_t cap_req_q;
+  logic [MaxBurstBytes-1:0][7:0] rsp_rdata_past_q;
+  // Per sensor: DATA grants to other sensors while this one's DATA request was valid.
   logic [NumSensors-1:0][WaitW-1:0] data_wait_q;
-  logic [NumSensors-1:0] data_grant;
+  logic [NumSensors-1:0] done_expected;
 
-  assign data_grant = grant & data_requests;
-
-  // Previous-cycle copies: done_o goes to the owner at the response, the engine request
-  // holds until accepted.
-  logic [NumSensors-1:0] owner_onehot_past;
-  eng_req_t spi_req_past;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_onehot_past <= '0;
-      spi_req_past <= '0;
-    end else begin
-      owner_onehot_past <= NumSensors'(1) << owner_q;
-      spi_req_past <= spi_req_o;
+  always_comb begin
+    mon_grant_index = '0;
+    for (int unsigned sensor = 0; sensor < NumSensors; sensor++) begin
+      mon_data_req[sensor]  = sensor_req_valid_i[sensor] && sensor_req_i[sensor].cls == ClassData;
+      mon_maint_req[sensor] = sensor_req_valid_i[sensor] && sensor_req_i[sensor].cls != ClassData;
+      if (grant_o[sensor]) begin
+        mon_grant_index = SensorIdxW'(sensor);
+      end
     end
   end
+
+  assign mon_grant = grant_o != '0;
+  assign mon_data_grant = grant_o & mon_data_req;
+  assign mon_handover = spi_req_valid_o && spi_req_ready_i;
+  assign done_expected = rsp_past_q ? NumSensors'(1) << cap_sensor_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
+      handed_q <= 1'b0;
+      grant_past_q <= 1'b0;
+      apply_ack_past_q <= 1'b0;
+      rsp_past_q <= 1'b0;
+      cap_sensor_q <= '0;
+      cap_req_q <= '0;
+      rsp_rdata_past_q <= '0;
       data_wait_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + 2'((grant != '0)) - 2'(spi_rsp_valid_i);
+      in_flight_q <= in_flight_q + 2'(mon_grant) - 2'(spi_rsp_valid_i);
+      grant_past_q <= mon_grant;
+      apply_ack_past_q <= apply_ack_o;
+      rsp_past_q <= spi_rsp_valid_i;
+      rsp_rdata_past_q <= spi_rsp_i.rdata;
+      if (mon_grant) begin
+        cap_sensor_q <= mon_grant_index;
+        cap_req_q <= sensor_req_i[mon_grant_index];
+        handed_q <= 1'b0;
+      end else if (mon_handover) begin
+        handed_q <= 1'b1;
+      end
       for (int unsigned sensor = 0; sensor < NumSensors; sensor++) begin
-        if (!data_requests[sensor] || grant[sensor]) begin
+        if (!mon_data_req[sensor] || grant_o[sensor]) begin
           data_wait_q[sensor] <= '0;
-        end else if (data_grant != '0 && data_wait_q[sensor] != '1) begin
+        end else if (mon_data_grant != '0 && data_wait_q[sensor] != '1) begin
           data_wait_q[sensor] <= data_wait_q[sensor] + WaitW'(1);
         end
       end
     end
   end
 
+`ifdef FORMAL
+  // One-expression forms of the checks below, for the formal proof (tests/accel_seq/formal).
+  always_comb begin
+    if (rst_ni) begin
+      at_most_one_grant_f : assert ((grant_o & (grant_o - 1'b1)) == '0);
+      grant_only_to_requester_f : assert ((grant_o & ~sensor_req_valid_i) == '0);
+      no_grant_in_flight_f :
+      assert (!mon_grant || (spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0));
+      no_grant_at_apply_f : assert (!apply_ack_o || !mon_grant);
+      no_grant_after_apply_f : assert (!apply_ack_past_q || !mon_grant);
+      apply_only_when_quiet_f :
+      assert (!apply_ack_o ||
+          (apply_req_i && spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0));
+      data_before_maint_f : assert ((grant_o & mon_maint_req) == '0 || mon_data_req == '0);
+      in_flight_bounded_f : assert (in_flight_q <= 2'd1);
+      handover_after_grant_f : assert (!grant_past_q || spi_req_valid_o);
+      handover_is_granted_request_f :
+      assert (!spi_req_valid_o || (spi_req_o.sensor == cap_sensor_q &&
+          spi_req_o.cmd == cap_req_q.cmd && in_flight_q == 2'd1 && !handed_q));
+      response_needs_transfer_f :
+      assert (!spi_rsp_valid_i || (in_flight_q == 2'd1 && handed_q &&
+          spi_rsp_i.sensor == cap_sensor_q && spi_rsp_i.read == cap_req_q.cmd.read));
+      done_to_owner_f : assert (done_o == done_expected);
+      done_data_f : assert (!rsp_past_q || rdata_o == rsp_rdata_past_q);
+      frame_for_data_read_f : assert (frame_valid_o == (rsp_past_q && cap_req_q.cls == ClassData));
+      frame_matches_grant_f :
+      assert (!frame_valid_o || (frame_o.sensor == cap_sensor_q &&
+          frame_o.meta == cap_req_q.meta && frame_o.rdata == rsp_rdata_past_q));
+    end
+  end
+
+  for (genvar sensor = 0; sensor < NumSensors; sensor++) begin : gen_fairness_f
+    always_comb begin
+      if (rst_ni) begin
+        round_robin_bound_f : assert (data_wait_q[sensor] <= WaitMax);
+      end
+    end
+  end
+`else
   at_most_one_grant_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_o))
   else $error("more than one grant: %b", grant_o);
@@ -242,17 +317,17 @@ module ivory_scheduler
   assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & ~sensor_req_valid_i) == '0)
   else $error("grant to a sensor without a request");
 
-  no_grant_while_busy_a :
+  no_grant_in_flight_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_o != '0 |-> spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0)
+      mon_grant |-> spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0)
   else $error("grant while a transfer is on the bus or being handed over");
 
   no_grant_at_apply_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_o |-> grant_o == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_o |-> !mon_grant)
   else $error("grant in the apply cycle");
 
   no_grant_after_apply_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_o |=> grant_o == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_past_q |-> !mon_grant)
   else $error("grant in the cycle after the apply");
 
   apply_only_when_quiet_a :
@@ -260,53 +335,80 @@ module ivory_scheduler
       apply_ack_o |-> apply_req_i && spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0)
   else $error("apply acknowledged while a transfer is in flight");
 
-  response_needs_transfer_a :
+  data_before_maint_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spi_rsp_valid_i |-> in_flight_q == 2'd1 && !spi_req_valid_o && grant_o == '0)
-  else $error("engine response without a transfer in flight");
+      (grant_o & mon_maint_req) != '0 |-> mon_data_req == '0)
+  else $error("MAINT granted while a DATA request was valid");
 
   in_flight_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 2'd1)
   else $error("a second transfer granted before the response of the first");
 
-  response_matches_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spi_rsp_valid_i |-> spi_rsp_i.sensor == owner_q && spi_rsp_i.read == granted_q.cmd.read)
-  else $error("response for sensor %0d, granted %0d", spi_rsp_i.sensor, owner_q);
+  handover_after_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_past_q |-> spi_req_valid_o)
+  else $error("granted request not handed to the engine in the next cycle");
 
-  done_follows_response_a :
+  // The engine gets the granted sensor's command, once per grant; a wrong sensor, a wrong
+  // command or a second hand-over of one grant fails here.
+  handover_is_granted_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spi_rsp_valid_i |=> done_o == owner_onehot_past)
-  else $error("done_o not pulsed to the owner of the response");
+      spi_req_valid_o |-> spi_req_o.sensor == cap_sensor_q && spi_req_o.cmd == cap_req_q.cmd
+      && in_flight_q == 2'd1 && !handed_q)
+  else $error("engine request is not the granted one, or handed over twice");
 
-  done_only_after_response_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o != '0 |-> $past(spi_rsp_valid_i))
-  else $error("done_o without an engine response");
-
-  frame_only_for_data_a :
+  // The engine answers only a transfer it took (an input check here; assumed by the proof).
+  response_needs_transfer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      frame_valid_o |-> done_o != '0 && granted_q.cls == ClassData)
-  else $error("frame for a transfer that was not a sample read");
+      spi_rsp_valid_i |-> in_flight_q == 2'd1 && handed_q && spi_rsp_i.sensor == cap_sensor_q
+      && spi_rsp_i.read == cap_req_q.cmd.read)
+  else $error("engine response without a transfer in flight");
 
-  data_before_maint_a :
+  done_to_owner_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o == done_expected)
+  else $error("done_o %b, expected %b after the response", done_o, done_expected);
+
+  done_data_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant_o & maint_requests) != '0 |-> data_requests == '0)
-  else $error("MAINT granted while a DATA request was pending");
+      rsp_past_q |-> rdata_o == rsp_rdata_past_q)
+  else $error("done_o without the response's read bytes");
+
+  frame_for_data_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_valid_o == (rsp_past_q && cap_req_q.cls == ClassData))
+  else $error("frame_valid_o is not exactly one per finished DATA read");
+
+  frame_matches_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_valid_o |-> frame_o.sensor == cap_sensor_q && frame_o.meta == cap_req_q.meta
+      && frame_o.rdata == rsp_rdata_past_q)
+  else $error("frame does not carry the metadata granted and the bytes read");
 
   for (genvar sensor = 0; sensor < NumSensors; sensor++) begin : gen_fairness
-    round_robin_fair_a :
+    round_robin_bound_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) data_wait_q[sensor] <= WaitMax)
     else $error("sensor %0d waited for %0d other DATA grants", sensor, data_wait_q[sensor]);
   end
 
-  spi_req_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spi_req_valid_o && !spi_req_ready_i |=> spi_req_valid_o && spi_req_o == spi_req_past)
-  else $error("engine request changed before it was accepted");
-
-  handover_after_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_o != '0 |=> spi_req_valid_o)
-  else $error("granted request not handed to the engine in the next cycle");
+  // Antecedents of the implications above, so a run shows that each one fires.
+  grant_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mon_grant);
+  apply_ack_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_o);
+  apply_ack_past_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_past_q);
+  maint_grant_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & mon_maint_req) != '0);
+  grant_past_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_past_q);
+  handover_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) spi_req_valid_o);
+  response_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) spi_rsp_valid_i);
+  response_past_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rsp_past_q);
+  frame_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) frame_valid_o);
+`endif
 `endif
 
 endmodule
