@@ -736,89 +736,253 @@ module ivory_csr
   // Reset read by the assertions' disable iff only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
 
-  // Every property looks one edge ahead (|=>): the first edge of a simulation samples the
-  // power-up state before any reset, and the check of an attempt started there falls into
-  // the reset that follows. An invariant is written as 1'b1 |=> invariant for that reason.
+  // The concurrent checks look one edge ahead (1'b1 |=> check): the first edge of a simulation
+  // samples the power-up state before any reset, and the check of an attempt started there
+  // falls into the reset that follows.
 
-  // B and R hold until taken, with stable response fields.
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bvalid_q && !axil_req_i.bready |=> bvalid_q && $stable(
-      bresp_q
-  ))
-  else $error("ivory_csr: B response dropped or changed before bready");
+  // Port-level monitor: AXI4-Lite handshakes counted at the ports, the address of the open
+  // write and read, and last-cycle copies of the response channels. Shared by the concurrent
+  // checks that the simulations run and by the one-expression forms of the formal proof.
+  localparam logic [AxilAddrW-1:0] SpecGlobalRegs[13] = '{
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h00C,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h02C,
+      12'h040,
+      12'h044
+  };
+  // Per-sensor blocks of 0x40 bytes from 0x100; words 0x00 .. 0x34 of a block are mapped.
+  localparam int unsigned SpecFirstBlock = 'h100 / 'h40;
+  localparam int unsigned SpecWordsPerBlock = ('h34 / 4) + 1;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rvalid_q && !axil_req_i.rready |=> rvalid_q && $stable(
-      rdata_q
-  ) && $stable(
-      rresp_q
-  ))
-  else $error("ivory_csr: R response dropped or changed before rready");
+  // Mapped addresses of the register map (specification, section 10), by word address
+  // (the byte address without addr[1:0], which the map ignores).
+  function automatic logic spec_mapped(logic [AxilAddrW-1:2] word_index);
+    logic [AxilAddrW-1:0] word_addr;
+    int unsigned block;
+    int unsigned word_in_block;
+    logic mapped;
+    word_addr = {word_index, 2'b00};
+    block = int'(word_index[AxilAddrW-1:6]);
+    word_in_block = int'(word_index[5:2]);
+    mapped = 1'b0;
+    for (int index = 0; index < 13; index++) begin
+      if (word_addr == SpecGlobalRegs[index]) begin
+        mapped = 1'b1;
+      end
+    end
+    if (block >= SpecFirstBlock && block < SpecFirstBlock + NumSensors
+        && word_in_block < SpecWordsPerBlock) begin
+      mapped = 1'b1;
+    end
+    return mapped;
+  endfunction
 
-  // Every write that has both channels answers in the next cycle, every read likewise.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_commit |=> bvalid_q)
-  else $error("ivory_csr: write without a B response");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_take |=> rvalid_q)
-  else $error("ivory_csr: read without an R response");
-
-  // Handshakes counted at the ports, apart from the design's own slot flags: at most one
-  // write and one read open, and a response only for an access whose channels were taken.
-  logic       aw_handshake;
-  logic       w_handshake;
-  logic       b_handshake;
-  logic       ar_handshake;
-  logic       r_handshake;
-  logic [1:0] aw_open_q;
-  logic [1:0] w_open_q;
-  logic [1:0] ar_open_q;
+  logic                  aw_handshake;
+  logic                  w_handshake;
+  logic                  b_handshake;
+  logic                  ar_handshake;
+  logic                  r_handshake;
+  logic [           1:0] aw_open_q;
+  logic [           1:0] w_open_q;
+  logic [           1:0] ar_open_q;
+  logic [ AxilAddrW-1:2] aw_word_seen_q;
+  logic [ AxilAddrW-1:2] ar_word_seen_q;
+  logic                  aw_mapped;
+  logic                  ar_mapped;
+  logic [           1:0] bresp_expected;
+  logic [           1:0] rresp_expected;
+  logic                  b_stalled_q;
+  logic                  r_stalled_q;
+  logic [           1:0] bresp_past_q;
+  logic [           1:0] rresp_past_q;
+  logic [ AxilDataW-1:0] rdata_past_q;
+  logic                  apply_ack_past_q;
+  // The last-cycle copies below hold a cycle out of reset.
+  logic                  past_valid_q;
+  logic                  bvalid_past_q;
+  // The B of a write to REINIT comes up in this cycle.
+  logic                  reinit_answered;
+  cfg_t [NumSensors-1:0] sensor_cfg_past_q;
 
   assign aw_handshake = axil_req_i.awvalid && axil_rsp_o.awready;
-  assign w_handshake  = axil_req_i.wvalid && axil_rsp_o.wready;
-  assign b_handshake  = axil_rsp_o.bvalid && axil_req_i.bready;
+  assign w_handshake = axil_req_i.wvalid && axil_rsp_o.wready;
+  assign b_handshake = axil_rsp_o.bvalid && axil_req_i.bready;
   assign ar_handshake = axil_req_i.arvalid && axil_rsp_o.arready;
-  assign r_handshake  = axil_rsp_o.rvalid && axil_req_i.rready;
+  assign r_handshake = axil_rsp_o.rvalid && axil_req_i.rready;
+  assign aw_mapped = spec_mapped(aw_word_seen_q);
+  assign ar_mapped = spec_mapped(ar_word_seen_q);
+  assign bresp_expected = aw_mapped ? AxiRespOkay : AxiRespSlverr;
+  assign rresp_expected = ar_mapped ? AxiRespOkay : AxiRespSlverr;
+  assign reinit_answered = axil_rsp_o.bvalid && !bvalid_past_q
+      && aw_word_seen_q == RegReinit[AxilAddrW-1:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_open_q <= '0;
-      w_open_q  <= '0;
+      w_open_q <= '0;
       ar_open_q <= '0;
+      aw_word_seen_q <= '0;
+      ar_word_seen_q <= '0;
+      b_stalled_q <= 1'b0;
+      r_stalled_q <= 1'b0;
+      bresp_past_q <= '0;
+      rresp_past_q <= '0;
+      rdata_past_q <= '0;
+      apply_ack_past_q <= 1'b0;
+      past_valid_q <= 1'b0;
+      bvalid_past_q <= 1'b0;
+      sensor_cfg_past_q <= '0;
     end else begin
       aw_open_q <= aw_open_q + 2'(aw_handshake) - 2'(b_handshake);
       w_open_q  <= w_open_q + 2'(w_handshake) - 2'(b_handshake);
       ar_open_q <= ar_open_q + 2'(ar_handshake) - 2'(r_handshake);
+      if (aw_handshake) begin
+        aw_word_seen_q <= axil_req_i.awaddr[AxilAddrW-1:2];
+      end
+      if (ar_handshake) begin
+        ar_word_seen_q <= axil_req_i.araddr[AxilAddrW-1:2];
+      end
+      b_stalled_q <= axil_rsp_o.bvalid && !axil_req_i.bready;
+      r_stalled_q <= axil_rsp_o.rvalid && !axil_req_i.rready;
+      bresp_past_q <= axil_rsp_o.bresp;
+      rresp_past_q <= axil_rsp_o.rresp;
+      rdata_past_q <= axil_rsp_o.rdata;
+      apply_ack_past_q <= apply_ack_i;
+      past_valid_q <= 1'b1;
+      bvalid_past_q <= axil_rsp_o.bvalid;
+      sensor_cfg_past_q <= sensor_cfg_o;
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> aw_open_q <= 2'd1 && w_open_q <= 2'd1 && ar_open_q <= 2'd1)
-  else $error("ivory_csr: more than one write or read outstanding");
+`ifdef FORMAL
+  // One-expression forms of the checks below, for the formal proof (tests/accel_seq/formal).
+  always_comb begin
+    if (rst_ni) begin
+      one_write_open_f : assert (aw_open_q <= 2'd1 && w_open_q <= 2'd1);
+      one_read_open_f : assert (ar_open_q <= 2'd1);
+      b_per_write_f : assert (axil_rsp_o.bvalid == (aw_open_q == 2'd1 && w_open_q == 2'd1));
+      r_per_read_f : assert (axil_rsp_o.rvalid == (ar_open_q == 2'd1));
+      b_held_f : assert (!b_stalled_q || (axil_rsp_o.bvalid && axil_rsp_o.bresp == bresp_past_q));
+      r_held_f :
+      assert (!r_stalled_q || (axil_rsp_o.rvalid && axil_rsp_o.rresp == rresp_past_q &&
+          axil_rsp_o.rdata == rdata_past_q));
+      bresp_decode_f : assert (!axil_rsp_o.bvalid || axil_rsp_o.bresp == bresp_expected);
+      rresp_decode_f : assert (!axil_rsp_o.rvalid || axil_rsp_o.rresp == rresp_expected);
+      unmapped_read_zero_f : assert (!axil_rsp_o.rvalid || ar_mapped || axil_rsp_o.rdata == '0);
+      config_only_at_apply_f :
+      assert (!past_valid_q || apply_ack_past_q || sensor_cfg_o == sensor_cfg_past_q);
+    end
+  end
 
+  for (genvar s = 0; s < NumSensors; s++) begin : gen_restart_f
+    always_comb begin
+      if (rst_ni) begin
+        restart_has_cause_f : assert (!restart_o[s] || apply_ack_past_q || reinit_answered);
+      end
+    end
+  end
+`else
+  // At most one write (AW and W) and one read open.
+  one_write_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> !axil_rsp_o.bvalid || (aw_open_q == 2'd1 && w_open_q == 2'd1))
-  else $error("ivory_csr: B response before both AW and W were taken");
+      1'b1 |=> aw_open_q <= 2'd1 && w_open_q <= 2'd1)
+  else $error("ivory_csr: more than one write outstanding");
 
+  one_read_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> ar_open_q <= 2'd1)
+  else $error("ivory_csr: more than one read outstanding");
+
+  // B is up exactly while an accepted AW and W wait for it: one B per accepted write, in
+  // either channel order, and none without both. R likewise for an accepted read.
+  b_per_write_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      1'b1 |=> !axil_rsp_o.rvalid || ar_open_q == 2'd1)
-  else $error("ivory_csr: R response without a read taken");
+      1'b1 |=> axil_rsp_o.bvalid == (aw_open_q == 2'd1 && w_open_q == 2'd1))
+  else $error("ivory_csr: B response not one per accepted write");
 
-  // The scheduler acknowledges only a pending apply.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_i |=> $past(apply_req_q))
+  r_per_read_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> axil_rsp_o.rvalid == (ar_open_q == 2'd1))
+  else $error("ivory_csr: R response not one per accepted read");
+
+  // B and R hold until taken, with stable response fields.
+  b_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(b_stalled_q) || (axil_rsp_o.bvalid && axil_rsp_o.bresp == bresp_past_q))
+  else $error("ivory_csr: B response dropped or changed before bready");
+
+  r_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(r_stalled_q) || (axil_rsp_o.rvalid && axil_rsp_o.rresp == rresp_past_q
+      && axil_rsp_o.rdata == rdata_past_q))
+  else $error("ivory_csr: R response dropped or changed before rready");
+
+  // SLVERR exactly for the addresses the register map leaves unmapped; their reads are zero.
+  bresp_decode_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(axil_rsp_o.bvalid) || (axil_rsp_o.bresp == bresp_expected))
+  else $error("ivory_csr: BRESP %0d for address 0x%03h", axil_rsp_o.bresp, {aw_word_seen_q, 2'b00});
+
+  rresp_decode_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(axil_rsp_o.rvalid) || (axil_rsp_o.rresp == rresp_expected))
+  else $error("ivory_csr: RRESP %0d for address 0x%03h", axil_rsp_o.rresp, {ar_word_seen_q, 2'b00});
+
+  unmapped_read_zero_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(axil_rsp_o.rvalid && !ar_mapped) || (axil_rsp_o.rdata == '0))
+  else $error("ivory_csr: read of unmapped address 0x%03h not zero", {ar_word_seen_q, 2'b00});
+
+  // The scheduler acknowledges only a pending apply (an input check).
+  apply_ack_when_requested_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> !(apply_ack_i) || (apply_req_o))
   else $error("ivory_csr: apply_ack without apply_req");
 
-  // A restart lasts one cycle; a second cycle only when an apply follows a REINIT directly.
+  // A restart comes in the cycle after an apply or with the B of a REINIT write, never else.
   for (genvar s = 0; s < NumSensors; s++) begin : gen_restart_asserts
-    assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q[s] |=> !restart_q[s] || $past(
-        apply_ack_i
-    ))
-    else $error("ivory_csr: restart of sensor %0d longer than one cycle", s);
+    restart_has_cause_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(restart_o[s]) || (apply_ack_past_q || reinit_answered))
+    else $error("ivory_csr: restart of sensor %0d without an apply or a REINIT write", s);
   end
 
   // The active configuration moves only in the cycle after apply_ack.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !apply_ack_i |=> $stable(sensor_cfg_o))
+  config_only_at_apply_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(past_valid_q && !apply_ack_past_q) || (sensor_cfg_o == sensor_cfg_past_q))
   else $error("ivory_csr: sensor_cfg_o changed outside an apply");
 
+  // Antecedents of the implications above, and both channel orders of a write.
+  b_stalled_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_stalled_q);
+  r_stalled_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) r_stalled_q);
+  b_slverr_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.bvalid && !aw_mapped);
+  b_okay_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.bvalid && aw_mapped);
+  r_slverr_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.rvalid && !ar_mapped);
+  r_okay_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axil_rsp_o.rvalid && ar_mapped);
+  aw_before_w_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_handshake && !w_handshake && w_open_q == '0);
+  w_before_aw_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      w_handshake && !aw_handshake && aw_open_q == '0);
+  apply_ack_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_i);
+  restart_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) restart_o != '0);
+`endif
   // verilator lint_on SYNCASYNCNET
 `endif
 
