@@ -498,89 +498,270 @@ module ivory_sensor_ctrl
   // -----------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic withdraw;
-  assign withdraw = start_init || !cfg_i.enable;
+  // Port-level monitor: grants, responses and the init table walk as seen at the ports,
+  // apart from the design's own state. It follows the specification's INIT (section 6): for
+  // each enabled table entry in order a one-byte MAINT write and then its one-byte readback;
+  // a readback that differs under the entry's mask is a failed attempt and starts the table
+  // again. Counting starts afresh at a restart, while the sensor is disabled, and at the
+  // stale event (the watchdog starts INIT again). A transfer granted before such a start is
+  // not counted. The checks assume what the register block guarantees: the active init table
+  // changes only with a restart or while the sensor is disabled.
+  localparam int unsigned PosW = $clog2(InitEntries + 1);
+  localparam logic [2:0] FailLimit = 3'(InitRetries + 1);
 
-  grant_needs_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |-> req_valid_o)
-  else $error("grant_i without req_valid_o");
-
-  no_request_while_outstanding_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q |-> !req_valid_o)
-  else $error("request presented while a granted transfer is outstanding");
-
-  valid_falls_after_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_i |=> !req_valid_o)
-  else $error("req_valid_o still high after the grant");
-
-  // Class and command together, and their value in the previous cycle.
+  logic mon_start;
+  logic mon_grant;
+  logic mon_maint_req;
+  // Granted, done not seen yet; counted (not discarded by a start); a readback.
+  logic open_q;
+  logic open_counted_q;
+  logic open_readback_q;
+  // Next table position to look at, and the entry whose write was granted last.
+  logic [PosW-1:0] pos_q;
+  logic expect_readback_q;
+  logic [PosW-1:0] cur_entry_q;
+  logic [SpiAddrW-1:0] cur_addr_q;
+  logic [7:0] cur_data_q;
+  logic [7:0] cur_mask_q;
+  // Readback responses that differed under the mask since counting started.
+  logic [2:0] failures_q;
+  logic grant_past_q;
+  logic failed_past_q;
+  logic hold_past_q;
   logic [$bits(req_o.cls)+$bits(req_o.cmd)-1:0] req_command;
-  logic [$bits(req_o.cls)+$bits(req_o.cmd)-1:0] req_command_past;
+  logic [$bits(req_o.cls)+$bits(req_o.cmd)-1:0] req_command_past_q;
+  // First enabled entry at or after pos_q in the active table.
+  logic next_found_m;
+  logic [PosW-1:0] next_entry_m;
+  logic [SpiAddrW-1:0] next_addr_m;
+  logic [7:0] next_data_m;
+  logic [7:0] next_mask_m;
+  logic readback_differs;
+  logic write_as_table;
+  logic readback_as_table;
+
+  assign mon_start = restart_i || !cfg_i.enable || event_o.stale;
+  assign mon_grant = grant_i && req_valid_o;
+  assign mon_maint_req = req_o.cls == ClassMaint;
   assign req_command = {req_o.cls, req_o.cmd};
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_command_past <= '0;
-    end else begin
-      req_command_past <= req_command;
-    end
-  end
+  assign readback_differs = ((rdata_i[0] ^ cur_data_q) & cur_mask_q) != '0;
 
-  request_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o && !grant_i && !withdraw |=> req_valid_o && req_command == req_command_past)
-  else $error("request class or command changed before the grant");
-
-  one_done_per_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_i |-> outstanding_q && !grant_i)
-  else $error("done_i without a granted transfer");
-
-  state_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q inside {SensDisabled, SensInit, SensRun, SensPoll, SensFailed})
-  else $error("illegal sensor state %0d", state_q);
-
-  attempts_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) attempts_q <= AttemptLimit)
-  else $error("attempt count %0d above the limit", attempts_q);
-
-  no_request_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q inside {SensDisabled, SensFailed} |-> !req_valid_o)
-  else $error("request presented while disabled or failed");
-
-  failed_only_after_limit_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == SensFailed |-> attempts_q == AttemptLimit)
-  else $error("FAILED before the last retry");
-
-  // Init responses counted at the ports since the last restart: FAILED comes right after a
-  // response, with the failed event, and only after the first attempt and InitRetries retries
-  // have each had at least a write and its readback answered.
-  localparam logic [7:0] MinResponsesBeforeFail = 8'(2 * (InitRetries + 1) - 1);
-  logic [7:0] init_responses_q;
-  logic [7:0] init_responses_past_q;
-  logic       done_past_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_responses_q      <= '0;
-      init_responses_past_q <= '0;
-      done_past_q           <= 1'b0;
-    end else begin
-      init_responses_past_q <= init_responses_q;
-      done_past_q           <= done_i;
-      if (restart_i) begin
-        init_responses_q <= '0;
-      end else if (done_i && state_q == SensInit && init_responses_q != '1) begin
-        init_responses_q <= init_responses_q + 8'd1;
+  always_comb begin
+    next_found_m = 1'b0;
+    next_entry_m = PosW'(InitEntries);
+    next_addr_m  = '0;
+    next_data_m  = '0;
+    next_mask_m  = '0;
+    for (int entry = InitEntries - 1; entry >= 0; entry--) begin
+      if (cfg_i.init_table[entry].enable && PosW'(entry) >= pos_q) begin
+        next_found_m = 1'b1;
+        next_entry_m = PosW'(entry);
+        next_addr_m  = cfg_i.init_table[entry].addr;
+        next_data_m  = cfg_i.init_table[entry].data;
+        next_mask_m  = cfg_i.init_table[entry].mask;
       end
     end
   end
 
-  failed_at_a_response_a :
+  // The MAINT request presented is the next table write, or the readback of the last write.
+  assign write_as_table = !req_o.cmd.read && next_found_m && req_o.cmd.addr == next_addr_m
+      && req_o.cmd.wdata[0] == next_data_m && req_o.cmd.nbytes == BurstCountW'(1);
+  assign readback_as_table = req_o.cmd.read && req_o.cmd.addr == cur_addr_q
+      && req_o.cmd.nbytes == BurstCountW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_counted_q <= 1'b0;
+      open_readback_q <= 1'b0;
+      pos_q <= '0;
+      expect_readback_q <= 1'b0;
+      cur_entry_q <= '0;
+      cur_addr_q <= '0;
+      cur_data_q <= '0;
+      cur_mask_q <= '0;
+      failures_q <= '0;
+      grant_past_q <= 1'b0;
+      failed_past_q <= 1'b0;
+      hold_past_q <= 1'b0;
+      req_command_past_q <= '0;
+    end else begin
+      grant_past_q <= mon_grant;
+      failed_past_q <= status_o.state == SensFailed;
+      hold_past_q <= req_valid_o && !grant_i && !restart_i && cfg_i.enable;
+      req_command_past_q <= req_command;
+      if (mon_grant) begin
+        open_q <= 1'b1;
+        open_counted_q <= !mon_start && mon_maint_req;
+        open_readback_q <= req_o.cmd.read;
+      end else if (done_i) begin
+        open_q <= 1'b0;
+      end
+      if (mon_start) begin
+        // A transfer still open at a start is not counted: its response is discarded.
+        open_counted_q <= 1'b0;
+        pos_q <= '0;
+        expect_readback_q <= 1'b0;
+        failures_q <= '0;
+      end else if (mon_grant && mon_maint_req && !req_o.cmd.read) begin
+        expect_readback_q <= 1'b1;
+        cur_entry_q <= next_entry_m;
+        cur_addr_q <= next_addr_m;
+        cur_data_q <= next_data_m;
+        cur_mask_q <= next_mask_m;
+      end else if (done_i && open_q && open_counted_q && open_readback_q) begin
+        expect_readback_q <= 1'b0;
+        if (readback_differs) begin
+          pos_q <= '0;
+          failures_q <= (failures_q == '1) ? failures_q : failures_q + 3'd1;
+        end else begin
+          pos_q <= cur_entry_q + PosW'(1);
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // One-expression forms of the checks below, for the formal proof (tests/accel_seq/formal).
+  always_comb begin
+    if (rst_ni) begin
+      state_legal_f :
+      assert (status_o.state inside {SensDisabled, SensInit, SensRun, SensPoll, SensFailed});
+      no_request_when_idle_f :
+      assert (!(status_o.state inside {SensDisabled, SensFailed}) || !req_valid_o);
+      one_request_outstanding_f : assert (!open_q || !req_valid_o);
+      valid_falls_after_grant_f : assert (!grant_past_q || !req_valid_o);
+      request_stable_f :
+      assert (!hold_past_q || event_o.stale || (req_valid_o && req_command == req_command_past_q));
+      failed_exactly_f : assert ((status_o.state == SensFailed) == (failures_q == FailLimit));
+      failures_bounded_f : assert (failures_q <= FailLimit);
+      attempts_reported_f :
+      assert (status_o.state == SensDisabled || event_o.stale || status_o.attempts == failures_q);
+      failed_event_f : assert (event_o.failed == (status_o.state == SensFailed && !failed_past_q));
+      init_write_as_table_f :
+      assert (!req_valid_o || !mon_maint_req || mon_start || expect_readback_q || write_as_table);
+      readback_as_table_f :
+      assert (!req_valid_o || !mon_maint_req || mon_start || !expect_readback_q ||
+          readback_as_table);
+    end
+  end
+
+  // Strengthening invariants on internal state, for the induction only: they tie the
+  // design's init walk (entry, phase, captured entry fields, attempt count) to the monitor.
+  always_comb begin
+    if (rst_ni) begin
+      inv_outstanding_f : assert (outstanding_q == open_q);
+      inv_no_pending_when_idle_f :
+      assert (!(state_q inside {SensDisabled, SensFailed}) || !pending_q);
+      inv_no_pending_in_scan_f : assert (!(state_q == SensInit && scan_q && pending_q));
+      inv_init_one_request_f : assert (!(state_q == SensInit && outstanding_q && pending_q));
+      inv_failures_in_init_f : assert (state_q != SensInit || failures_q < FailLimit);
+      inv_attempts_f : assert (attempts_q <= FailLimit);
+      inv_counted_f :
+      assert ((open_q && open_counted_q) == (outstanding_q && state_q == SensInit && !scan_q));
+      inv_readback_phase_f :
+      assert (!(outstanding_q && state_q == SensInit && !scan_q) || open_readback_q == readback_q);
+      inv_expect_f :
+      assert (expect_readback_q ==
+          (state_q == SensInit && !scan_q && (readback_q || outstanding_q)));
+      inv_current_entry_f :
+      assert (!expect_readback_q || (cur_entry_q == entry_q && cur_addr_q == entry_addr_q &&
+          cur_data_q == entry_data_q && cur_mask_q == entry_mask_q));
+      inv_scan_position_f :
+      assert (!(state_q == SensInit && scan_q) || event_o.stale || pos_q == entry_q);
+      inv_pending_write_f :
+      assert (!(state_q == SensInit && !scan_q && !readback_q && !outstanding_q) || restart_i ||
+          !cfg_i.enable || (next_found_m && next_entry_m == entry_q && next_addr_m == entry_addr_q
+          && next_data_m == entry_data_q && next_mask_m == entry_mask_q));
+    end
+  end
+`else
+  // The checks look one edge ahead (1'b1 |=> check): the first edge of a simulation samples
+  // the power-up state before any reset.
+  state_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q != SensFailed ##1 state_q == SensFailed |->
-      done_past_q && event_o.failed && init_responses_past_q >= MinResponsesBeforeFail)
-  else $error("FAILED entered without a final readback response");
+      1'b1 |=> status_o.state inside {SensDisabled, SensInit, SensRun, SensPoll, SensFailed})
+  else $error("illegal sensor state %0d", status_o.state);
+
+  no_request_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      status_o.state inside {SensDisabled, SensFailed} |-> !req_valid_o)
+  else $error("request presented while disabled or failed");
+
+  // At most one request outstanding: no request while a granted transfer waits for its done.
+  one_request_outstanding_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> !req_valid_o)
+  else $error("request presented while a granted transfer is outstanding");
+
+  valid_falls_after_grant_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_past_q |-> !req_valid_o)
+  else $error("req_valid_o still high after the grant");
+
+  // Class and command hold until the grant, unless a restart, a disable or the stale event
+  // withdraws or replaces the request.
+  request_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_past_q |-> event_o.stale || (req_valid_o && req_command == req_command_past_q))
+  else $error("request class or command changed before the grant");
+
+  // FAILED exactly after the first attempt and InitRetries retries failed, never fewer and
+  // never more; the failed event in the first FAILED cycle only.
+  failed_exactly_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> (status_o.state == SensFailed) == (failures_q == FailLimit))
+  else $error("state %0d after %0d failed init attempts", status_o.state, failures_q);
+
+  failures_bounded_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> failures_q <= FailLimit)
+  else $error("%0d failed init attempts without FAILED", failures_q);
+
+  // In the cycle of the stale event INIT has already started afresh; the count follows.
+  attempts_reported_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      status_o.state != SensDisabled && !event_o.stale |-> status_o.attempts == failures_q)
+  else $error("ATTEMPTS %0d, %0d failed attempts seen", status_o.attempts, failures_q);
+
+  failed_event_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> event_o.failed == (status_o.state == SensFailed && !failed_past_q))
+  else $error("failed event not exactly at the entry into FAILED");
+
+  // Init transfers walk the active table: each enabled entry written, then read back.
+  init_write_as_table_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && mon_maint_req && !mon_start && !expect_readback_q |-> write_as_table)
+  else $error("init write is not the next enabled table entry");
+
+  readback_as_table_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && mon_maint_req && !mon_start && expect_readback_q |-> readback_as_table)
+  else $error("init readback is not of the entry just written");
+
+  // Antecedents of the implications above, so a run shows that each one fires.
+  idle_state_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_o.state inside {SensDisabled, SensFailed});
+  open_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) open_q);
+  grant_past_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_past_q);
+  hold_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_past_q);
+  attempts_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_o.state != SensDisabled && !event_o.stale);
+  init_write_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && mon_maint_req && !mon_start && !expect_readback_q);
+  readback_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && mon_maint_req && !mon_start && expect_readback_q);
+  readback_differs_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      done_i && open_q && open_counted_q && open_readback_q && readback_differs);
+  failed_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) failures_q == FailLimit);
+`endif
 `endif
 
 endmodule
