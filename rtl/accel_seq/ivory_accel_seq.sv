@@ -324,6 +324,10 @@ module ivory_accel_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && m_axis_tdata == tdata_past)
   else $error("stalled beat changed or withdrawn");
+
+  // Antecedent of the check above: a beat held back by the sink.
+  stream_stalled_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tvalid && !m_axis_tready);
 `endif
 
 endmodule

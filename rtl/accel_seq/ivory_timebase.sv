@@ -42,24 +42,32 @@ module ivory_timebase
 
 `ifndef SYNTHESIS
   // Every check below is sampled at the rising clock edge and off while reset is asserted;
-  // the reset is read there, and as the sampled reset of the last cycle, as a condition
-  // only, not by any synchronous logic.
+  // the reset is read there as a condition only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
+  // Port-level monitor: clock cycles seen since the reset released, wrapping at 2^32 like
+  // the time base it is compared with.
+  logic [TimeW-1:0] cycles_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycles_seen_q <= '0;
+    end else begin
+      cycles_seen_q <= cycles_seen_q + TimeW'(1);
+    end
+  end
+
+  // time_o counts the cycles since the reset released: 0 in the first cycle after release.
+  time_counts_cycles_a :
+  assert property (time_o == cycles_seen_q)
+  else $error("ivory_timebase: time_o %0d after %0d cycles out of reset", time_o, cycles_seen_q);
+
   // The stamp is the time less the synchronizer depth in every cycle.
+  stamp_offset_a :
   assert property (stamp_o == time_o - StampOffset)
   else $error("ivory_timebase: stamp_o is not time_o - SyncStages");
-
-  // The count starts at 0 in the first cycle after reset release.
-  assert property (!$past(rst_ni) |-> time_o == '0)
-  else $error("ivory_timebase: time_o is not 0 in the first cycle after reset");
-
-  // One step per cycle, wrapping at 2^32.
-  assert property ($past(rst_ni) |-> time_o == $past(time_o) + TimeStep)
-  else $error("ivory_timebase: time_o did not advance by one");
   // verilator lint_on SYNCASYNCNET
 `endif
 

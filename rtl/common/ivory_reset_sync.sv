@@ -34,19 +34,36 @@ module ivory_reset_sync (
   // verilator lint_off SYNCASYNCNET
 
   // The internal reset is low whenever the pin is.
+  reset_follows_pin_a :
   assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
   else $error("ivory_reset_sync: internal reset released while rst_ni is low");
 
-  // Scan bypass.
-  assert property (@(posedge clk_i) test_mode_i |-> rst_no == rst_ni)
-  else $error("ivory_reset_sync: test mode does not pass rst_ni through");
+  // Scan bypass: in test mode the internal reset follows every pin edge at once, with no clock
+  // edge in between, so a scan tester controls it straight from the pin. Checked at the pin's
+  // edges (and test mode's), after the settling of that time step.
+  always @(rst_ni or test_mode_i) begin
+    if (test_mode_i) begin
+      bypass_follows_pin_a :
+      assert final (rst_no == rst_ni)
+      else $error("ivory_reset_sync: internal reset does not follow rst_ni in test mode");
+    end
+  end
 
   // Release on the second rising edge after the pin rises: the edge that first sees rst_ni
   // high and the next one still sample the internal reset low, the third samples it high.
+  release_on_second_edge_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni || test_mode_i) $rose(
       rst_ni
   ) |-> !rst_no ##1 !rst_no ##1 rst_no)
   else $error("ivory_reset_sync: release is not on the second edge after rst_ni rises");
+
+  // Antecedents of the checks above.
+  pin_low_c :
+  cover property (@(posedge clk_i) !rst_ni);
+  bypass_c :
+  cover property (@(negedge rst_ni) test_mode_i);
+  release_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || test_mode_i) $rose(rst_ni));
   // verilator lint_on SYNCASYNCNET
 `endif
 
