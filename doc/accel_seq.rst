@@ -564,6 +564,67 @@ latency: one sensor, four and eight together         top level
 NUM_SENSORS = 1 and 8                                top level (wrapper tops)
 ===================================================  =========================================
 
+14.2 Formal properties: control units
+-------------------------------------
+
+SymbiYosys proves these in prove mode (``tests/accel_seq/formal``: one formal top
+``formal_<unit>.sv`` holding the input assumptions, one ``<unit>.sby``). Each property is on
+the unit's ports, with small monitor logic that counts what the ports show (grants,
+hand-overs, responses, AXI4-Lite handshakes, failed init readbacks); it is written twice in
+the unit's assertion section: as a one-expression immediate assertion under ``ifdef FORMAL``
+for the proof, and as concurrent SVA that every Verilator run of the unit checks. Each
+implication's antecedent has a ``cover property``. "pdr" is ``abc pdr`` (an unbounded proof,
+no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 20 16
+
+   * - unit
+     - property
+     - how proved
+     - configuration
+   * - scheduler
+     - At most one grant per cycle, only to a sensor with a valid request. No grant while a
+       granted transfer has no response yet (grants minus responses at the ports), while the
+       engine is not ready or a request is being handed over, in the ``apply_ack`` cycle or
+       the cycle after it. No MAINT grant while any DATA request is valid. Round-robin bound:
+       a valid DATA request sees at most N-1 DATA grants to other sensors before its own.
+       ``apply_ack_o`` only with ``apply_req_i``, the engine ready, no hand-over and nothing in
+       flight. The cycle after a grant the engine request is valid with the granted sensor and
+       command, handed over once. ``done_o`` goes one-hot to the owner in the cycle after the
+       response, with its bytes; ``frame_valid_o`` exactly for finished DATA reads, with the
+       metadata captured at the grant.
+     - pdr. Inputs free except the engine: not ready from the accepting edge to its response,
+       one response per accepted request, naming its sensor and direction (section 4.4).
+     - default (N = 4)
+   * - sensor controller
+     - No request in DISABLED or FAILED. FAILED exactly when four readback responses (the
+       first attempt and ``InitRetries`` retries) differed under the entry's mask since INIT
+       last started (restart, disable or stale event): never fewer, never more; ATTEMPTS in
+       STATUS equals that count; the failed event only in the first FAILED cycle. Init writes
+       and readbacks follow the active table in order. At most one request outstanding: no
+       request while a granted transfer waits for its done, and none in the cycle after a
+       grant. Class and command hold until the grant unless a restart, a disable or the stale
+       event replaces the request. The state code is one of the five states.
+     - k-induction, depth 4, with strengthening invariants that tie the init walk's internal
+       state (entry, phase, captured entry, attempt count) to the monitor. Inputs free except:
+       a grant only while the request is valid, one done per grant, and the init table
+       changing only with a restart or while disabled (what the register block does).
+     - default (WATCHDOG_CYCLES 31,250; POLL_PERIOD free)
+   * - register block
+     - At most one write and one read open. BVALID exactly while an accepted AW and an
+       accepted W wait for their B, in either order: one B per accepted write and none
+       without both; RVALID exactly while an accepted read waits: one R per read. B and R hold
+       with stable fields until taken. BRESP and RRESP are SLVERR exactly for the addresses
+       section 10 leaves unmapped (a decoder of the map written from that section), and
+       unmapped reads return zero. A restart comes only the cycle after an apply or with the
+       B of a REINIT write; the active configuration changes only the cycle after
+       ``apply_ack``.
+     - pdr. A free AXI4-Lite master (no protocol assumption), free status and events;
+       ``apply_ack`` only while ``apply_req_o`` is high (section 9).
+     - default (N = 4)
+
 15. Known issues
 ================
 
