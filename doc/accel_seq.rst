@@ -354,8 +354,22 @@ bit    flag       set when
 A frame that arrives while the FIFO holds ``fifo_depth`` beats is dropped (also if a beat
 leaves in the same cycle): older beats are never overwritten. The drop is counted
 (global and per sensor) and the next frame that enters carries DROP. ``tvalid`` does not
-wait for ``tready``; ``tdata`` holds while ``tvalid`` is high and ``tready`` low. Storage is
-an ``ivory_ram_1r1w`` (flops at the default 16 x 128 bits).
+wait for ``tready``; ``tdata`` holds while ``tvalid`` is high and ``tready`` low.
+
+The FIFO stores only a beat's 104 variable bits (``sample_store_t``): the reserved fields
+[127:112] and [39:35] and the flag bits [47:45] are zero in every beat, are not stored, and
+are rebuilt as zeros at ``tdata``.
+
+=====================  ==================  ==============================================
+place                  beats               storage
+=====================  ==================  ==============================================
+output register        1 (on ``tdata``)    104 flops
+next register          1                   104 flops
+``ivory_ram_1r1w``     ``fifo_depth`` - 2  flops; 14 x 104 bits at the default depth
+=====================  ==================  ==============================================
+
+The register pair hides the RAM's one-cycle read latency: a beat read from the RAM always
+has a free register to go to in the next cycle.
 
 9. Scheduler and apply
 ======================
@@ -482,8 +496,44 @@ eight sensors together, all served          15,625        ~13 + 7 x 696 + 688: ~
 four sensors, 3200 Hz, 64 periods           no loss       bus load 4 x 696 / 15,625 = 18 %
 ==========================================  ============  ==================================
 
-The single-sensor figure holds with the bus otherwise idle. A MAINT access already on the
-bus (up to 216 cycles) can delay a data read by that much.
+The single-sensor figure holds with the bus otherwise idle. The scheduler does not preempt
+(section 9), so a data-ready that qualifies in the cycle of a MAINT grant or later waits for
+that whole access: a one-byte init write or readback holds nCS low for H + 16 x 2H + H = 204
+cycles and the gap 2H = 12 follows (section 4.2). The worst case with maintenance in flight is
+therefore the figure without it plus 216 cycles:
+
+==============================================  ============  ==============================
+case                                            limit         budget at the default config
+==============================================  ============  ==============================
+one sensor, INT rise just after another         976 cycles    ~701 + 216: ~917
+sensor's one-byte MAINT access was granted      (760 + 216)
+NUM_SENSORS = 8, four sensors rising together   3,040 cycles  ~2,790 + 216: ~3,006
+just after a fifth sensor's MAINT access was
+granted, last tvalid
+==============================================  ============  ==============================
+
+Measured by ``make test`` (the default configuration; the last row NUM_SENSORS = 8 through
+the wrapper top ``tb_accel_seq_cfg``), counted from the cycle in which the INT rise reached
+the pin, at a random phase inside that cycle, to the first cycle of tvalid with tready high;
+``make test`` prints them at its end (test files in ``tests/accel_seq/``):
+
+==============================================  ========  ======  ======================================
+figure                                          measured  limit   test
+==============================================  ========  ======  ======================================
+one sensor, MAINT access in flight (worst of    916       976     ``test_top_latency_maint.py``,
+13 rise times around the grant)                                   ``latency_maint``
+one sensor, rise before that grant (the data    703       760     ``test_top_latency_maint.py``,
+read goes first; worst of those rounds)                           ``latency_maint``
+four of eight sensors, a fifth sensor's init    3,007     3,040   ``test_top_latency_maint.py``,
+access in flight (worst of 13 rise times)                         ``latency_maint_eight``
+==============================================  ========  ======  ======================================
+
+In these tests REINIT through AXI4-Lite restarts the MAINT sensor's init table; each round
+puts the rise a swept 4 to 16 cycles before the predicted nCS fall of the table's fourth
+access, so that the early rises qualify before the grant (the data read goes first) and the
+late ones just after it (the read waits for the access). The test fails unless the sweep has
+rounds on both sides of the grant at adjacent offsets, and asserts every round against the
+limits above, not against a measured value.
 
 13. Unit interfaces
 ===================
