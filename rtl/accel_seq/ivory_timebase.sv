@@ -48,26 +48,41 @@ module ivory_timebase
   endclocking
   default disable iff (!rst_ni);
 
-  // Port-level monitor: clock cycles seen since the reset released, wrapping at 2^32 like
-  // the time base it is compared with.
-  logic [TimeW-1:0] cycles_seen_q;
+  // Port-level monitor: whether a clock cycle out of reset has been seen, and the time base
+  // value the monitor saw in the last cycle.
+  logic             released_q;
+  logic [TimeW-1:0] time_seen_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycles_seen_q <= '0;
+      released_q  <= 1'b0;
+      time_seen_q <= '0;
     end else begin
-      cycles_seen_q <= cycles_seen_q + TimeW'(1);
+      released_q  <= 1'b1;
+      time_seen_q <= time_o;
     end
   end
 
-  // time_o counts the cycles since the reset released: 0 in the first cycle after release.
+  // time_o is 0 in the first cycle after the reset releases.
+  time_zero_after_release_a :
+  assert property (!released_q |-> time_o == '0)
+  else $error("ivory_timebase: time_o %0d in the first cycle after reset", time_o);
+
+  // Then one count per clock cycle, wrapping at 2^32. A bench that writes the count (to start
+  // it near the wrap) pauses the assertions for the edge that sees the jump.
   time_counts_cycles_a :
-  assert property (time_o == cycles_seen_q)
-  else $error("ivory_timebase: time_o %0d after %0d cycles out of reset", time_o, cycles_seen_q);
+  assert property (released_q |-> time_o == time_seen_q + TimeW'(1))
+  else $error("ivory_timebase: time_o %0d after %0d a cycle earlier", time_o, time_seen_q);
 
   // The stamp is the time less the synchronizer depth in every cycle.
   stamp_offset_a :
   assert property (stamp_o == time_o - StampOffset)
   else $error("ivory_timebase: stamp_o is not time_o - SyncStages");
+
+  // Antecedents of the checks above.
+  first_cycle_c :
+  cover property (!released_q);
+  counting_c :
+  cover property (released_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
