@@ -708,15 +708,21 @@ no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
      - At most one grant per cycle, only to a sensor with a valid request. No grant while a
        granted transfer has no response yet (grants minus responses at the ports), while the
        engine is not ready or a request is being handed over, in the ``apply_ack`` cycle or
-       the cycle after it. No MAINT grant while any DATA request is valid. Round-robin bound:
-       a valid DATA request sees at most N-1 DATA grants to other sensors before its own.
+       the cycle after it. No MAINT grant while any DATA request is valid unless a MAINT
+       request has waited the aging time (15,625 cycles of a valid MAINT request since the
+       last MAINT grant, counted at the ports), and then the next grant is MAINT. Round-robin
+       bound: a valid DATA request sees at most N-1 DATA grants to other sensors before its
+       own.
        ``apply_ack_o`` only with ``apply_req_i``, the engine ready, no hand-over and nothing in
        flight. The cycle after a grant the engine request is valid with the granted sensor and
        command, handed over once. ``done_o`` goes one-hot to the owner in the cycle after the
        response, with its bytes; ``frame_valid_o`` exactly for finished DATA reads, with the
        metadata captured at the grant.
-     - pdr. Inputs free except the engine: not ready from the accepting edge to its response,
-       one response per accepted request, naming its sensor and direction (section 4.4).
+     - k-induction, depth 4, with strengthening invariants that tie the monitor (transfer in
+       flight, captured request, apply hold, MAINT age, round-robin distance) to the design's
+       registers. Inputs free except the engine: not ready from the accepting edge to its
+       response, one response per accepted request, naming its sensor and direction
+       (section 4.4).
      - default (N = 4)
    * - sensor controller
      - No request in DISABLED or FAILED. FAILED exactly when four readback responses (the

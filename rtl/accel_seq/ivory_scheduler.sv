@@ -242,6 +242,13 @@ module ivory_scheduler
   logic [MaxBurstBytes-1:0][7:0] rsp_rdata_past_q;
   // Per sensor: DATA grants to other sensors while this one's DATA request was valid.
   logic [NumSensors-1:0][WaitW-1:0] data_wait_q;
+  // Cycles some MAINT request has been valid since the last MAINT grant, saturating at the
+  // age after which MAINT goes first (section 9); and whether the grant goes to MAINT.
+  localparam int unsigned MaintSeenW = $clog2(MaintAgeDefault + 1);
+  localparam logic [MaintSeenW-1:0] MaintSeenAged = MaintSeenW'(MaintAgeDefault);
+  logic [MaintSeenW-1:0] maint_seen_q;
+  logic maint_aged_seen;
+  logic mon_maint_grant;
   logic [NumSensors-1:0] done_expected;
 
   always_comb begin
@@ -256,6 +263,8 @@ module ivory_scheduler
   end
 
   assign mon_grant = grant_o != '0;
+  assign mon_maint_grant = (grant_o & mon_maint_req) != '0;
+  assign maint_aged_seen = mon_maint_req != '0 && maint_seen_q == MaintSeenAged;
   assign mon_data_grant = grant_o & mon_data_req;
   assign mon_handover = spi_req_valid_o && spi_req_ready_i;
   assign done_expected = rsp_past_q ? NumSensors'(1) << cap_sensor_q : '0;
@@ -271,9 +280,15 @@ module ivory_scheduler
       cap_req_q <= '0;
       rsp_rdata_past_q <= '0;
       data_wait_q <= '0;
+      maint_seen_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + 2'(mon_grant) - 2'(spi_rsp_valid_i);
+      in_flight_q  <= in_flight_q + 2'(mon_grant) - 2'(spi_rsp_valid_i);
       grant_past_q <= mon_grant;
+      if (mon_maint_req == '0 || mon_maint_grant) begin
+        maint_seen_q <= '0;
+      end else if (maint_seen_q != MaintSeenAged) begin
+        maint_seen_q <= maint_seen_q + MaintSeenW'(1);
+      end
       apply_ack_past_q <= apply_ack_o;
       rsp_past_q <= spi_rsp_valid_i;
       rsp_rdata_past_q <= spi_rsp_i.rdata;
@@ -307,7 +322,8 @@ module ivory_scheduler
       apply_only_when_quiet_f :
       assert (!apply_ack_o ||
           (apply_req_i && spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0));
-      data_before_maint_f : assert ((grant_o & mon_maint_req) == '0 || mon_data_req == '0);
+      data_before_maint_f : assert (!mon_maint_grant || mon_data_req == '0 || maint_aged_seen);
+      aged_maint_first_f : assert (!(maint_aged_seen && mon_grant) || mon_maint_grant);
       in_flight_bounded_f : assert (in_flight_q <= 2'd1);
       handover_after_grant_f : assert (!grant_past_q || spi_req_valid_o);
       handover_is_granted_request_f :
@@ -325,10 +341,32 @@ module ivory_scheduler
     end
   end
 
+  // Strengthening invariants on internal state, for the induction only: the monitor's view
+  // of the transfer in flight, the captured request, the apply hold, the MAINT age and the
+  // round-robin pointers agree with the design's own registers.
+  always_comb begin
+    if (rst_ni) begin
+      inv_in_flight_f : assert (in_flight_q == {1'b0, busy_q});
+      inv_handover_f : assert (!handover_q || (busy_q && !handed_q));
+      inv_handed_f : assert (!busy_q || handed_q == !handover_q);
+      inv_capture_f : assert (cap_sensor_q == owner_q && cap_req_q == granted_q);
+      inv_apply_hold_f : assert (apply_hold_q == apply_ack_past_q);
+      inv_maint_age_f : assert (maint_wait_q == maint_seen_q);
+      inv_last_in_range_f :
+      assert (32'(last_data_q) < NumSensors && 32'(last_maint_q) < NumSensors);
+    end
+  end
+
   for (genvar sensor = 0; sensor < NumSensors; sensor++) begin : gen_fairness_f
+    // Circular distance from the last DATA grant forward to this sensor, 1 .. NumSensors:
+    // every DATA grant to another sensor while this one waits moves the pointer closer.
+    int unsigned distance_to_sensor;
+    assign distance_to_sensor = (sensor > 32'(last_data_q)) ? sensor - 32'(last_data_q) :
+        sensor + NumSensors - 32'(last_data_q);
     always_comb begin
       if (rst_ni) begin
         round_robin_bound_f : assert (data_wait_q[sensor] <= WaitMax);
+        inv_round_robin_f : assert (32'(data_wait_q[sensor]) + distance_to_sensor <= NumSensors);
       end
     end
   end
@@ -359,10 +397,16 @@ module ivory_scheduler
       apply_ack_o |-> apply_req_i && spi_req_ready_i && !spi_req_valid_o && in_flight_q == '0)
   else $error("apply acknowledged while a transfer is in flight");
 
+  // DATA before MAINT, unless a MAINT request has waited the aging time: then MAINT first.
   data_before_maint_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant_o & mon_maint_req) != '0 |-> mon_data_req == '0)
-  else $error("MAINT granted while a DATA request was valid");
+      mon_maint_grant |-> mon_data_req == '0 || maint_aged_seen)
+  else $error("MAINT granted while a DATA request was valid, before the aging time");
+
+  aged_maint_first_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_aged_seen && mon_grant |-> mon_maint_grant)
+  else $error("DATA granted over a MAINT request that has waited the aging time");
 
   in_flight_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= 2'd1)
@@ -421,7 +465,9 @@ module ivory_scheduler
   apply_ack_past_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_past_q);
   maint_grant_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (grant_o & mon_maint_req) != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) mon_maint_grant);
+  aged_grant_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) maint_aged_seen && mon_grant);
   grant_past_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) grant_past_q);
   handover_c :

@@ -2,9 +2,10 @@
 # the round-robin bound, apply only on a quiet bus, hand-over and routing (ivory_scheduler).
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --no-synthesis-define -D FORMAL ivory_accel_pkg.sv ivory_scheduler.sv formal_scheduler.sv --top formal_scheduler

@@ -75,6 +75,17 @@ module formal_scheduler
     end
   end
 
+  // Strengthening invariant for the induction only: the engine is busy exactly while the
+  // scheduler's granted transfer has been taken and not yet answered.
+  always_comb begin
+    if (started_q && rst_ni) begin
+      inv_engine_f :
+      assert (engine_busy_q == (u_scheduler.busy_q && !u_scheduler.handover_q) &&
+          (!engine_busy_q || (engine_sensor_q == u_scheduler.owner_q &&
+          engine_read_q == u_scheduler.granted_q.cmd.read)));
+    end
+  end
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
