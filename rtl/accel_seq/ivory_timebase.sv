@@ -42,24 +42,47 @@ module ivory_timebase
 
 `ifndef SYNTHESIS
   // Every check below is sampled at the rising clock edge and off while reset is asserted;
-  // the reset is read there, and as the sampled reset of the last cycle, as a condition
-  // only, not by any synchronous logic.
+  // the reset is read there as a condition only, not by any synchronous logic.
   // verilator lint_off SYNCASYNCNET
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
+  // Port-level monitor: whether a clock cycle out of reset has been seen, and the time base
+  // value the monitor saw in the last cycle.
+  logic             released_q;
+  logic [TimeW-1:0] time_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q  <= 1'b0;
+      time_seen_q <= '0;
+    end else begin
+      released_q  <= 1'b1;
+      time_seen_q <= time_o;
+    end
+  end
+
+  // time_o is 0 in the first cycle after the reset releases.
+  time_zero_after_release_a :
+  assert property (!released_q |-> time_o == '0)
+  else $error("ivory_timebase: time_o %0d in the first cycle after reset", time_o);
+
+  // Then one count per clock cycle, wrapping at 2^32. A bench that writes the count (to start
+  // it near the wrap) pauses the assertions for the edge that sees the jump.
+  time_counts_cycles_a :
+  assert property (released_q |-> time_o == time_seen_q + TimeW'(1))
+  else $error("ivory_timebase: time_o %0d after %0d a cycle earlier", time_o, time_seen_q);
+
   // The stamp is the time less the synchronizer depth in every cycle.
+  stamp_offset_a :
   assert property (stamp_o == time_o - StampOffset)
   else $error("ivory_timebase: stamp_o is not time_o - SyncStages");
 
-  // The count starts at 0 in the first cycle after reset release.
-  assert property (!$past(rst_ni) |-> time_o == '0)
-  else $error("ivory_timebase: time_o is not 0 in the first cycle after reset");
-
-  // One step per cycle, wrapping at 2^32.
-  assert property ($past(rst_ni) |-> time_o == $past(time_o) + TimeStep)
-  else $error("ivory_timebase: time_o did not advance by one");
+  // Antecedents of the checks above.
+  first_cycle_c :
+  cover property (!released_q);
+  counting_c :
+  cover property (released_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 
