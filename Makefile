@@ -119,3 +119,30 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# Coverage: the SPI sequencer suite built with line, branch and user coverage, then the
+# merged figures and cover points checked (tests/accel_seq/cover/coverage_report.py).
+COV_ROOT := $(BUILD)/cov
+COV_CHECKERS := $(sort $(wildcard tests/accel_seq/cover/*.sv))
+# Extra pytest arguments, e.g. COV_PYTEST_ARGS="-n 3" on a shared machine.
+COV_PYTEST_ARGS ?=
+
+.PHONY: coverage coverage-lint
+
+coverage-lint:
+	@$(call need,verilator)
+	@$(call need,slang)
+	verilator --lint-only -Wall -F $(FILELIST) $(COV_CHECKERS) --top-module $(TOP)
+	slang -Werror -F $(FILELIST) $(COV_CHECKERS) --top $(TOP)
+	@$(for_config) \
+	  echo "verilator --lint-only -Wall -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top-module $$top $$gflags; \
+	  echo "slang -Werror -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top $$top $$gflags"; \
+	  slang -Werror -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top $$top $$gflags; \
+	done
+
+coverage: coverage-lint
+	@$(call need,verilator_coverage)
+	rm -rf $(COV_ROOT)
+	IVORY_COVERAGE=1 IVORY_SIM_BUILD_ROOT=$(COV_ROOT) $(PYTHON) -m pytest tests/accel_seq $(COV_PYTEST_ARGS)
+	$(PYTHON) tests/accel_seq/cover/coverage_report.py $(COV_ROOT)

@@ -8,6 +8,9 @@ Verilator's and Python's random.
 Two environment variables let a caller run the unchanged tests against another copy of the
 design: IVORY_RTL_DIR names a folder that stands in for rtl/ (every design source under
 rtl/ is read from there instead), and IVORY_SIM_BUILD_ROOT moves the build folders.
+IVORY_COVERAGE=1 builds with Verilator's line, branch and user (cover property) coverage,
+adds the cover checkers of tests/accel_seq/cover/ whose bound module is in the build, and
+makes each run write <seed name>.coverage.dat next to its results file.
 """
 
 from __future__ import annotations
@@ -41,6 +44,10 @@ BUILD_ARGS = (
     "unique",
 )
 WAVE_BUILD_ARGS = ("--trace-fst", "--trace-structs")
+# Line coverage counts every block, if/else arm and case arm; user coverage counts the cover
+# property statements of the RTL and of the bound checkers.
+COVERAGE_BUILD_ARGS = ("--coverage-line", "--coverage-user")
+COVER_DIR = REPO_ROOT / "tests" / "accel_seq" / "cover"
 TRUE_WORDS = ("1", "yes", "y", "on", "true", "enable")
 
 # Compiler settings that would reach the generated C++ through Verilator's makefile.
@@ -135,6 +142,30 @@ def _resolve(path: str | os.PathLike) -> Path:
     return _relocate(candidate)
 
 
+def coverage_enabled() -> bool:
+    """True when IVORY_COVERAGE asks for a coverage build."""
+    value = os.environ.get("IVORY_COVERAGE", "").strip().lower()
+    if value in ("", "0"):
+        return False
+    if value != "1":
+        raise ValueError(f"IVORY_COVERAGE is {value!r}: set it to 1 or leave it unset")
+    return True
+
+
+def bound_checkers(design: Iterable[Path]) -> list[Path]:
+    """The cover checkers whose `bind` target is a module of this build (one module per file,
+    named as the file)."""
+    modules = {Path(source).stem for source in design}
+    checkers = []
+    for checker in sorted(COVER_DIR.glob("*.sv")):
+        match = re.search(r"^\s*bind\s+(\w+)", checker.read_text(), re.MULTILINE)
+        if match is None:
+            raise ValueError(f"cover checker {checker} holds no bind statement")
+        if match.group(1) in modules:
+            checkers.append(checker)
+    return checkers
+
+
 def _check_compiler_flags() -> None:
     for variable in COMPILER_FLAG_VARIABLES:
         if "-march=native" in os.environ.get(variable, ""):
@@ -194,6 +225,11 @@ def run(
     else:
         design = [_resolve(source) for source in sources]
     design += [_resolve(source) for source in extra_sources]
+    coverage = coverage_enabled()
+    build_args = list(BUILD_ARGS)
+    if coverage:
+        design += bound_checkers(design)
+        build_args += COVERAGE_BUILD_ARGS
 
     seed = seed_number(seed_name)
     print(f"simrun: {build_name}: seed name '{seed_name}' is seed {seed}")
@@ -223,7 +259,7 @@ def run(
             sources=design,
             hdl_toplevel=toplevel,
             build_dir=build_dir,
-            build_args=list(BUILD_ARGS) + (list(WAVE_BUILD_ARGS) if waves else []),
+            build_args=build_args + (list(WAVE_BUILD_ARGS) if waves else []),
             parameters=dict(parameters or {}),
             defines=dict(defines or {}),
             timescale=TIMESCALE,
@@ -231,6 +267,11 @@ def run(
         )
 
         results_file = build_dir / f"{seed_name}.results.xml"
+        coverage_file = build_dir / f"{seed_name}.coverage.dat"
+        coverage_plusargs = []
+        if coverage:
+            coverage_file.unlink(missing_ok=True)
+            coverage_plusargs = [f"+verilator+coverage+file+{coverage_file}"]
         simulator_error: BaseException | None = None
         try:
             runner.test(
@@ -242,6 +283,7 @@ def run(
                 plusargs=[
                     "+verilator+rand+reset+2",
                     f"+verilator+seed+{seed}",
+                    *coverage_plusargs,
                     *plusargs,
                 ],
                 results_xml=str(results_file),
@@ -263,4 +305,6 @@ def run(
         raise AssertionError(f"no cocotb test ran (results in {results_file})")
     if simulator_error is not None:
         raise AssertionError(f"simulation failed: {simulator_error!r}")
+    if coverage and not coverage_file.is_file():
+        raise AssertionError(f"coverage build wrote no coverage file {coverage_file}")
     return results_file
