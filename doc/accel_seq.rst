@@ -538,23 +538,65 @@ it once the burst read finishes. A bus monitor checks the timing table of sectio
 contention on SDIO and one nCS low. sigrok-cli's SPI decoder decodes a trace of the
 write transfers and the decoded bytes are compared with the model's.
 
-Test plan (cover points):
+Test plan (cover points). The cover properties sit in two checkers under
+``tests/accel_seq/cover/``, bound into the design in coverage builds only:
+``ivory_accel_seq_cover`` in every ``ivory_accel_seq`` (sensor states, events, stream,
+bus and register port as the top level sees them) and ``ivory_spi3w_engine_cover`` in the
+bit engine (its ports). Sensor rows count every sensor of the build together.
 
-===================================================  =========================================
-point                                                test
-===================================================  =========================================
-reads and writes of 1..6 bytes, every sensor index   engine unit test
-reset between command byte and turnaround            engine unit test
-init writes decoded by sigrok-cli                    engine unit test, top level
-qualify: pulses 1..7 never, 8+ always                qualifier unit test
-two INTs qualifying in the same cycle                scheduler unit test, top level
-INT already high when a sensor leaves INIT           top level
-round-robin fairness, DATA before MAINT              scheduler unit test
-FIFO overflow, drop-newest, DROP flag                FIFO unit test
-four sensors, 3200 Hz, 64 periods, no loss           top level
-latency: one sensor, four and eight together         top level
-NUM_SENSORS = 1 and 8                                top level (wrapper tops)
-===================================================  =========================================
+=============================================  ===========================  ===========================================
+point                                          cover property               hit in (tests/accel_seq/)
+=============================================  ===========================  ===========================================
+reads and writes of 1..6 bytes, every index    --                           test_spi3w_engine.py
+reset between command byte and turnaround      reset_before_turnaround_c    test_spi3w_engine.py, test_top_faults.py
+init writes decoded by sigrok-cli              --                           test_spi3w_engine.py, test_top_streaming.py
+qualify: pulses 1..7 never, 8+ always          --                           test_int_qualifier.py, test_top_streaming.py
+two INTs qualifying in the same cycle          two_ints_same_cycle_c        test_top_streaming.py, test_top_polling.py
+7-cycle INT glitch as a burst ends             glitch_at_burst_end_c        test_top_streaming.py, test_top_faults.py
+shadow INIT_ENTRY write during an init retry   shadow_write_in_retry_c      test_top_faults.py, test_top_registers.py
+INT already high when a sensor leaves INIT     --                           test_top_streaming.py
+round-robin fairness, DATA before MAINT        --                           test_scheduler.py
+DISABLED to INIT (enable)                      disabled_to_init_c           test_top_registers.py, test_top_state_edges.py
+INIT to RUN (table verified)                   init_to_run_c                every top-level test
+INIT to POLL (table verified, MODE set)        init_to_poll_c               test_top_state_edges.py
+INIT to INIT (readback mismatch, retry)        init_retry_c                 test_top_faults.py, test_top_state_edges.py
+INIT to FAILED (fourth failed attempt)         init_to_failed_c             test_top_faults.py, test_top_state_edges.py
+INIT to DISABLED (enable off)                  init_to_disabled_c           test_top_state_edges.py
+RUN to POLL (stuck INT)                        run_to_poll_stuck_c          test_top_faults.py
+RUN to POLL (MODE set)                         run_to_poll_forced_c         test_top_polling.py, test_top_state_edges.py
+RUN to INIT (watchdog)                         run_to_init_watchdog_c       test_top_faults.py
+RUN to INIT (REINIT, apply)                    run_to_init_restart_c        test_top_registers.py, test_top_faults.py
+RUN to DISABLED (enable off)                   run_to_disabled_c            test_top_registers.py
+POLL to RUN (INT low glitch_cycles)            poll_to_run_c                test_top_faults.py
+POLL to INIT (REINIT)                          poll_to_init_c               test_top_state_edges.py
+POLL to DISABLED (enable off)                  poll_to_disabled_c           test_top_state_edges.py
+FAILED to INIT (REINIT)                        failed_to_init_c             test_top_faults.py
+FAILED to DISABLED (enable off)                failed_to_disabled_c         test_top_state_edges.py
+stale sensor, and its next beat                stale_c, stale_recovered_c   test_top_faults.py
+stuck INT, and back to RUN                     stuck_c, stuck_recovered_c   test_top_faults.py
+init readback failure (FAILED), beat after     init_failed_c,               test_top_faults.py, test_top_state_edges.py
+REINIT; retries, then RUN                      init_failed_recovered_c,
+                                               init_retry_recovered_c
+all six bytes 0xFF (SUSPECT), then a clean     suspect_c,                   test_top_faults.py, test_top_streaming.py
+beat                                           suspect_recovered_c
+FIFO full with a drop; DROP on the next beat   fifo_full_drop_c,            test_top_streaming.py (the FIFO unit test
+                                               drop_flag_delivered_c        checks the rule without the checker)
+APPLY while a transfer is on the bus           apply_during_transfer_c      test_top_registers.py, test_top_state_edges.py
+tready held low for ten 3200 Hz periods        tready_held_low_c            test_top_streaming.py
+NUM_SENSORS = 1, 4 and 8 (one per build)       num_sensors_1_c, _4_c, _8_c  test_top_streaming.py (wrapper tops)
+four sensors, 3200 Hz, 64 periods, no loss     --                           test_top_streaming.py
+latency: one sensor, four and eight together   --                           test_top_streaming.py
+=============================================  ===========================  ===========================================
+
+``make coverage`` runs the whole suite (``tests/accel_seq``) built with Verilator's line and
+user coverage, merges the runs' coverage files with ``verilator_coverage`` and prints, per
+RTL file and in total, the line figure and the branch figure (every if/else arm, ``?:`` arm
+and case item), then every cover property of the checkers and of the RTL with its hit
+count. It fails below 90 % lines or 90 % branches in any file or in total, on a cover
+property never hit or never built, and on a run without a coverage file. Code inside
+```ifndef SYNTHESIS`` is not counted; every other exclusion is a line with its reason in
+``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
+configuration builds has no coverage points at all and so does not show in the figures.
 
 15. Known issues
 ================

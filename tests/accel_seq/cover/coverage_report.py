@@ -7,9 +7,10 @@ BUILD_ROOT/merged.dat (and writes BUILD_ROOT/merged.info, its lcov form, for vie
 script reads merged.dat, sums each point over instances and builds, drops the lines of
 exclusions.txt, and prints per RTL file and in total the line figure (lines spanned by a
 block or branch point) and the branch figure (Verilator's if/else/elsif and ?: arms and case
-items), then every cover property with its hit count. It fails when a unit or the total is under 90 % lines or branches, when a
-cover property is never hit or never built, when a run left no coverage file, when an
-exclusion matches nothing, or when a line of the tool's output cannot be parsed.
+items), then every cover property with its hit count. It fails when a unit or the total is
+under 90 % lines or branches, when a cover property is never hit or never built, when a run
+left no coverage file, when an exclusion matches nothing, or when a line of the tool's
+output cannot be parsed.
 """
 
 from __future__ import annotations
@@ -36,6 +37,7 @@ COVER_LABEL = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
 COVER_ANY = re.compile(r"\bcover\s+property\b")
 COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
 FUNCTION_SELECTOR = re.compile(r"^function (\w+)$")
+ARM_SELECTOR = re.compile(r"^arm (.+)$")
 
 
 def repo_relative(path: str) -> str:
@@ -145,9 +147,24 @@ def function_lines(text: str, name: str) -> set[int]:
     return set()
 
 
+def arm_lines(text: str, header: str) -> set[int]:
+    """The lines of the one case arm or block whose first line reads `header`, to its matching end."""
+    lines = text.splitlines()
+    starts = [index for index, line in enumerate(lines) if line.strip() == header]
+    if len(starts) != 1:
+        return set()
+    depth = 0
+    for index in range(starts[0], len(lines)):
+        code = lines[index].split("//", 1)[0]
+        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if depth <= 0:
+            return set(range(starts[0] + 1, index + 2))
+    return set()
+
+
 def read_exclusions(errors: list[str]) -> list[tuple[str, str, str, int]]:
     """Entries (file pattern, selector, reason, line number): selector is the synthesis rule,
-    "function NAME", or the exact text of the source lines to drop."""
+    "function NAME", "arm FIRST LINE", or the exact text of the source lines to drop."""
     if not EXCLUSIONS.is_file():
         errors.append(f"exclusion list {EXCLUSIONS} is missing")
         return []
@@ -174,6 +191,13 @@ def excluded_lines(units: list[str], errors: list[str]) -> dict[str, set[int]]:
             text = (REPO_ROOT / unit).read_text()
             if selector == SYNTHESIS_RULE:
                 result[unit] |= synthesis_excluded_lines(text)
+                continue
+            arm = ARM_SELECTOR.match(selector)
+            if arm:
+                body = arm_lines(text, arm.group(1))
+                if not body:
+                    errors.append(f"{EXCLUSIONS.name}:{number}: no single line of {unit} reads {arm.group(1)!r}")
+                result[unit] |= body
                 continue
             function = FUNCTION_SELECTOR.match(selector)
             if function:
