@@ -137,6 +137,13 @@ coverage-lint:
 	@$(call need,slang)
 	verilator --lint-only -Wall -F $(FILELIST) $(COV_CHECKERS) --top-module $(TOP)
 	slang -Werror -F $(FILELIST) $(COV_CHECKERS) --top $(TOP)
+	@for wrapper in $(WRAPPERS); do \
+	  top=$$(basename $$wrapper .sv); \
+	  echo "verilator --lint-only -Wall -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top-module $$top"; \
+	  verilator --lint-only -Wall -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top-module $$top; \
+	  echo "slang -Werror -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top $$top"; \
+	  slang -Werror -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top $$top; \
+	done
 	@$(for_config) \
 	  echo "verilator --lint-only -Wall -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top-module $$top $$gflags"; \
 	  verilator --lint-only -Wall -F $(FILELIST) $$wrapper $(COV_CHECKERS) --top-module $$top $$gflags; \
