@@ -262,6 +262,10 @@ def main(argv: list[str]) -> int:
     if not runs:
         print("coverage: FAIL: no coverage file")
         return 1
+    # verilator_coverage skips lines it cannot read; each run's file is read here first.
+    for run in runs:
+        if not parse_dat(run, errors):
+            errors.append(f"{run}: no coverage point")
 
     merged = root / "merged.dat"
     info = root / "merged.info"
