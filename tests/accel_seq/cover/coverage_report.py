@@ -330,18 +330,20 @@ def main(argv: list[str]) -> int:
     for point in points:
         if point["t"] != "user":
             continue
+        # Verilator names an unlabelled cover property "cover"; its line tells them apart.
         name = point.get("o", "")
+        if name in ("", "cover"):
+            name = f"line {point['l']}"
         key = (point["file"], name)
         hits[key] += point["count"]
         lines_of[key] = int(point["l"])
     expected = expected_covers()
-    by_line = {(file, line): key for key, line in lines_of.items() for file in [key[0]]}
     print()
     print(f"{'cover point':72} {'hits':>10}")
     shown = set()
     for (file, label), line in sorted(expected.items(), key=lambda item: (item[0][0], item[1])):
-        key = (file, label) if (file, label) in hits else by_line.get((file, line))
-        if key is None or key not in hits:
+        key = (file, label)
+        if key not in hits:
             errors.append(f"cover {file}:{line} {label}: in no coverage file (never built)")
             print(f"{file + ':' + label:72} {'not built':>10}")
             continue
