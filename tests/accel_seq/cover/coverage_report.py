@@ -111,29 +111,34 @@ def design_points(points: list[dict]) -> dict[str, dict]:
     return files
 
 
-def synthesis_excluded_lines(text: str) -> set[int]:
-    """Lines inside `ifndef SYNTHESIS (up to its `else or `endif) or in the `else of `ifdef SYNTHESIS."""
+def left_out_lines(text: str, macro: str, defined: bool) -> set[int]:
+    """Lines that a build with `macro` defined (or not) leaves out, and the directive lines."""
     excluded = set()
-    # Per open conditional: (whether it tests SYNTHESIS, whether its current branch is simulation only).
+    # Per open conditional: (whether it tests the macro, whether its current branch is left out).
     stack: list[tuple[bool, bool]] = []
     for number, line in enumerate(text.splitlines(), 1):
         directive = re.match(r"\s*`(ifndef|ifdef|elsif|else|endif)\b\s*(\w*)", line)
         if directive:
             word, name = directive.groups()
             if word in ("ifndef", "ifdef"):
-                tests_synthesis = name == "SYNTHESIS"
-                stack.append((tests_synthesis, tests_synthesis and word == "ifndef"))
+                tests_macro = name == macro
+                stack.append((tests_macro, tests_macro and (word == "ifdef") != defined))
             elif word == "else" and stack:
-                tests_synthesis, sim_only = stack[-1]
-                stack[-1] = (tests_synthesis, tests_synthesis and not sim_only)
+                tests_macro, left_out = stack[-1]
+                stack[-1] = (tests_macro, tests_macro and not left_out)
             elif word == "elsif" and stack:
                 stack[-1] = (False, False)
             elif word == "endif" and stack:
                 stack.pop()
             excluded.add(number)
-        elif any(sim_only for _, sim_only in stack):
+        elif any(left_out for _, left_out in stack):
             excluded.add(number)
     return excluded
+
+
+def synthesis_excluded_lines(text: str) -> set[int]:
+    """Lines inside `ifndef SYNTHESIS (up to its `else or `endif) or in the `else of `ifdef SYNTHESIS."""
+    return left_out_lines(text, "SYNTHESIS", defined=True)
 
 
 def function_lines(text: str, name: str) -> set[int]:
@@ -235,9 +240,12 @@ def expected_covers() -> dict[tuple[str, str], int]:
         labels = {}
         for match in COVER_LABEL.finditer(text):
             labels[text.count("\n", 0, match.end()) + 1] = match.group(1)
+        # Formal-only covers (under `ifdef FORMAL) are for SymbiYosys; no simulation builds them.
+        formal_only = left_out_lines(text, "FORMAL", defined=False)
         for match in COVER_ANY.finditer(text):
             line = text.count("\n", 0, match.end()) + 1
-            expected[(relative, labels.get(line, f"line {line}"))] = line
+            if line not in formal_only:
+                expected[(relative, labels.get(line, f"line {line}"))] = line
     return expected
 
 
