@@ -650,8 +650,8 @@ latency: one sensor, four and eight together   --                           test
 ``make coverage`` runs the whole suite (``tests/accel_seq``) built with Verilator's line and
 user coverage, merges the runs' coverage files with ``verilator_coverage`` and prints, per
 RTL file and in total, the line figure and the branch figure (every if/else arm, ``?:`` arm
-and case item), then every cover property of the checkers and of the RTL with its hit
-count. It fails below 90 % lines or 90 % branches in any file or in total, on a cover
+and case item), then every cover property of the checkers and of the RTL (except those
+under ```ifdef FORMAL``, which only the proofs build) with its hit count. It fails below 90 % lines or 90 % branches in any file or in total, on a cover
 property never hit or never built, and on a run without a coverage file. Code inside
 ```ifndef SYNTHESIS`` is not counted; every other exclusion is a line with its reason in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
