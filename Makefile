@@ -119,3 +119,12 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# Mutation testing: every planted fault of tests/accel_seq/mutants/mutants.tsv, applied to a
+# copy of rtl/ under build/mutants/, must be killed by the test named for it.
+MUTANT_JOBS ?= $(NPROC)
+
+.PHONY: mutants
+mutants:
+	@$(call need,verilator)
+	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
