@@ -28,11 +28,14 @@ COLUMNS = ("id", "draw", "file", "line", "class", "old", "new", "test", "verdict
 # A test that takes this many times its unmutated run time (and at least the floor) is
 # stopped: a wall-clock time-out is no kill.
 TIMEOUT_FACTOR = 4
-TIMEOUT_FLOOR_S = 180
+TIMEOUT_FLOOR_S = 600
 # Failure text simrun raises when a cocotb test fails (a check, a bench watchdog, or the
 # simulator stopped by an assertion); any other failure (a build error, a missing file) is
 # no kill.
 KILL_PATTERNS = ("cocotb tests did not pass", "simulation failed")
+# A failed concurrent assertion stops Verilator at once, sometimes before cocotb writes its
+# results; the simulator's own message then tells the kill.
+ASSERTION_FAILED = re.compile(r"%Error: \S+:\d+: Assertion failed in ")
 
 # ---------------------------------------------------------------------------------------------
 # Candidate lines
@@ -165,6 +168,9 @@ def read_table() -> list[dict[str, str]]:
 def run_test(node: str, rtl_dir: Path, work: Path, timeout_s: float | None) -> tuple[str, float, str]:
     """Run one pytest node against `rtl_dir`. Returns (outcome, seconds, failure text), the
     outcome being passed, failed, timeout or error (pytest itself did not report)."""
+    # A fresh build every time: the baseline's time, which sets the mutants' time-out,
+    # then includes the build as theirs does.
+    shutil.rmtree(work / "sim", ignore_errors=True)
     work.mkdir(parents=True, exist_ok=True)
     junit = work / "junit.xml"
     junit.unlink(missing_ok=True)
@@ -235,6 +241,9 @@ def run_mutant(row: dict[str, str], baseline_s: float) -> tuple[str, str]:
     if outcome == "failed" and any(pattern in text for pattern in KILL_PATTERNS):
         reason = next(line for line in text.splitlines() if line.strip())[:150]
         return "killed", f"{seconds:.0f} s: {reason}"
+    assertion = ASSERTION_FAILED.search((rtl_dir.parent / "pytest.log").read_text(errors="replace"))
+    if outcome == "failed" and assertion:
+        return "killed", f"{seconds:.0f} s: assertion {assertion.group(0)[7:].strip()}"
     return "no kill", f"{outcome}: {text.strip().splitlines()[0][:150] if text.strip() else ''}"
 
 
