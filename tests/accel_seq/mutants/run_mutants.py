@@ -35,7 +35,7 @@ TIMEOUT_FLOOR_S = 600
 KILL_PATTERNS = ("cocotb tests did not pass", "simulation failed")
 # A failed concurrent assertion stops Verilator at once, sometimes before cocotb writes its
 # results; the simulator's own message then tells the kill.
-ASSERTION_FAILED = re.compile(r"%Error: \S+:\d+: Assertion failed in ")
+ASSERTION_FAILED = re.compile(r"%Error: (\S+:\d+: Assertion failed in .*)")
 
 # ---------------------------------------------------------------------------------------------
 # Candidate lines
@@ -243,7 +243,7 @@ def run_mutant(row: dict[str, str], baseline_s: float) -> tuple[str, str]:
         return "killed", f"{seconds:.0f} s: {reason}"
     assertion = ASSERTION_FAILED.search((rtl_dir.parent / "pytest.log").read_text(errors="replace"))
     if outcome == "failed" and assertion:
-        return "killed", f"{seconds:.0f} s: assertion {assertion.group(0)[7:].strip()}"
+        return "killed", f"{seconds:.0f} s: {assertion.group(1)[:150]}"
     return "no kill", f"{outcome}: {text.strip().splitlines()[0][:150] if text.strip() else ''}"
 
 
