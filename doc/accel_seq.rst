@@ -606,6 +606,32 @@ latency: one sensor, four and eight together         top level
 NUM_SENSORS = 1 and 8                                top level (wrapper tops)
 ===================================================  =========================================
 
+14.3 Mutation testing
+---------------------
+
+``make mutants`` plants 30 one-line faults, each in its own copy of ``rtl/`` under
+``build/mutants/``, and runs for each the one test named for it in
+``tests/accel_seq/mutants/mutants.tsv``. The lines were drawn once with ``shuf`` (seed
+name ``ivory-mutants-draw``) from the functional lines of ``rtl/accel_seq`` (package left
+out) and ``rtl/common``: statements, conditions, case labels and loop headers, not
+declarations, instance connections, elaboration checks or code inside ``ifndef SYNTHESIS``;
+the first 15 control lines (state machines, handshakes, deciding counters, conditions) and
+the first 15 data-path lines of the stream became the rows. The table's header holds the
+command that repeats the draw. Each fault is a realistic slip (wrong signal, inverted
+condition, operator, constant, missing statement) that still builds. One drawn fault, a
+controller watchdog that also counts between polls, passed every existing test;
+``test_poll_watchdog.py`` was written from section 6 (in POLL the watchdog guards only a
+poll read) with a POLL_PERIOD just over ``watchdog_cycles``, and kills it.
+
+A fault is killed when its test fails by a failed check, an assertion or the bench's cycle
+watchdog; a build error or a wall-clock time-out is no kill, and every test used must pass on
+the unmutated design first. The target fails on any row that is neither killed nor waived
+(at most two, each with its reason in the table). Measured by ``make mutants``: 29 of 30
+killed, one waived as equivalent (a default of the POLL_PERIOD read-modify-write that every
+POLL_PERIOD write overwrites); 1,427 s with ``MUTANT_JOBS=3`` on a shared 8-core machine
+(load average about 40), the baseline runs of the nine tests used included. A run with
+eight jobs on an idle machine has not been measured.
+
 15. Known issues
 ================
 
