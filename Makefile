@@ -37,7 +37,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible
+lint: lint-verilator lint-slang lint-format lint-verible lint-temp3w lint-temp3w-tb
 
 lint-verilator:
 	@$(call need,verilator)
@@ -92,7 +92,7 @@ test:
 
 # Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
 # an undriven, a multiply driven or an initialised net (flow/accel_seq/elab.tcl).
-elab:
+elab: elab-temp3w
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@run_elab() { \
@@ -122,6 +122,57 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# DS1626 thermometer controller ivory_temp3w: Verilator and slang lint, Yosys elaboration.
+TEMP3W_FILELIST := rtl/temp3w/temp3w.f
+TEMP3W_TOP      := ivory_temp3w
+
+.PHONY: lint-temp3w elab-temp3w
+
+lint-temp3w:
+	@$(call need,verilator)
+	@$(call need,slang)
+	verilator --lint-only -Wall -F $(TEMP3W_FILELIST) --top-module $(TEMP3W_TOP)
+	slang -Werror -F $(TEMP3W_FILELIST) --top $(TEMP3W_TOP)
+
+elab-temp3w:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/$(TEMP3W_TOP).log; \
+	echo "elab: $(TEMP3W_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	TMPDIR=/tmp ELAB_FILELIST=$(TEMP3W_FILELIST) ELAB_TOP=$(TEMP3W_TOP) ELAB_EXTRA="" \
+	  ELAB_RTLIL=$(BUILD)/elab/$(TEMP3W_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	  || { tail -n 40 $$log; exit 1; }
+
+# ivory_temp3w test tops: Verilator and slang lint of each wrapper in the configurations the tests build.
+TEMP3W_TB_BUILDS := \
+  tb_temp3w_cfg:CLK_DIV=50,SAMPLE_CYCLES=4000,EEPROM_WAIT_CYCLES=1500,FIFO_DEPTH=4 \
+  tb_temp3w_cfg:CLK_DIV=30,SAMPLE_CYCLES=1920,EEPROM_WAIT_CYCLES=300,FIFO_DEPTH=2 \
+  tb_temp3w_engine_cfg:CLK_DIV=50 tb_temp3w_engine_cfg:CLK_DIV=30
+
+.PHONY: lint-temp3w-tb
+
+lint-temp3w-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for build in $(TEMP3W_TB_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/temp3w/wrappers/$$top.sv; \
+	  gflags=$$(echo "$${build#*:}" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall -F $(TEMP3W_FILELIST) $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall -F $(TEMP3W_FILELIST) $$wrapper --top-module $$top $$gflags; \
+	  echo "slang -Werror -F $(TEMP3W_FILELIST) $$wrapper --top $$top $$gflags"; \
+	  slang -Werror -F $(TEMP3W_FILELIST) $$wrapper --top $$top $$gflags; \
+	done
+
+# ---- formal: every tests/*/formal/*.sby proved by SymbiYosys in prove mode (build/formal) ----
+FORMAL_SBY  := $(sort $(wildcard tests/*/formal/*.sby))
+FORMAL_JOBS ?= $(NPROC)
+
+.PHONY: formal
+formal:
+	@$(call need,sby)
+	$(PYTHON) tests/accel_seq/formal/run_formal.py --jobs $(FORMAL_JOBS) --build $(BUILD)/formal \
+	  $(FORMAL_SBY)
 
 # Mutation testing: every planted fault of tests/accel_seq/mutants/mutants.tsv, applied to a
 # copy of rtl/ under build/mutants/, must be killed by the test named for it.
