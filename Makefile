@@ -243,3 +243,12 @@ coverage: coverage-lint
 	rm -rf $(COV_ROOT)
 	IVORY_COVERAGE=1 IVORY_SIM_BUILD_ROOT=$(COV_ROOT) $(PYTHON) -m pytest tests/accel_seq $(COV_PYTEST_ARGS)
 	$(PYTHON) tests/accel_seq/cover/coverage_report.py $(COV_ROOT)
+
+# Mutation testing: every planted fault of tests/accel_seq/mutants/mutants.tsv, applied to a
+# copy of rtl/ under build/mutants/, must be killed by the test named for it.
+MUTANT_JOBS ?= $(NPROC)
+
+.PHONY: mutants
+mutants:
+	@$(call need,verilator)
+	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
