@@ -1,0 +1,611 @@
+==========================================================
+ivory-accel: I2C accelerometer sequencer
+==========================================================
+
+:Block: ``ivory_accel_i2c_seq``
+:Clock: one clock, ``clk_i``, 50 MHz (20 ns)
+:Reset: ``rst_ni``, active low, asynchronous assert, synchronous release
+:Target: IHP SG13G2
+
+.. contents::
+   :local:
+   :depth: 1
+
+1. Overview
+===========
+
+The SPI sequencer ``ivory_accel_seq`` (doc/accel_seq.rst) on one I2C bus. Up to eight
+ADXL345-class sensors share SCL and SDA; each has its own INT (data-ready) line and a
+7-bit device address held per sensor slot. After reset the block writes each sensor's
+init table and reads every value back, then reads six bytes from DATAX0 (0x32) in one
+auto-incrementing burst on every qualified data-ready, and streams one time-stamped
+128-bit AXI4-Stream beat per sample, bit-identical to the SPI sequencer's. An AXI4-Lite
+slave holds shadow copies of the configuration, applied only between transfers, and
+reports status, counters and an interrupt.
+
+The units are the SPI sequencer's, generalised where I2C needs more (section 11). New
+are the I2C bit engine ``ivory_i2c_engine`` and the top.
+
+::
+
+   int_i[s] ─► int_qualifier[s] ──qualify, level, stamp──► sensor_ctrl[s] ──req──► scheduler ──req──► i2c_engine ──► i2c_scl_oe_o
+                    ▲                                       ▲  │   ▲ ◄──grant, done, err──┘  │  ▲ ◄──rsp─────┘ │ ──► i2c_sda_oe_o
+   timebase ────────┴── stamp, time ────────────────────────┘  │   │                         │  │              │ ◄── i2c_scl_i
+      │                                                        │   │          frame_req      │  └ apply_ack    │ ◄── i2c_sda_i
+      └─► timebase_o                   status, events ◄────────┘   │ cfg, restart, address   ▼                 │ bus clear,
+                                                                   │                  frame_builder ─► stream_fifo ─► m_axis_*
+   s_axil_* ◄──► csr (shadow ─apply─► active) ─────────────────────┘                       │ suspect       │ drop   │ levels
+                     ▲ ◄───────────────────────────────────────────────────────────────────┴───────────────┴────────┘
+                     └─► irq_o
+
+One instance runs one bus. An integrator who needs more buses instantiates more blocks and
+aligns their streams downstream.
+
+2. Ports
+========
+
+The SPI sequencer's ports (doc/accel_seq.rst, section 2) with the four SPI pins replaced
+by the four I2C pins:
+
+============================  ======  ==========  ==============================================
+port                          dir     width       meaning
+============================  ======  ==========  ==============================================
+``clk_i``                     in      1           50 MHz clock
+``rst_ni``                    in      1           asynchronous reset, active low
+``test_mode_i``               in      1           bypasses the reset synchronizer (scan)
+``s_axil_*``                  --      --          AXI4-Lite slave, as the SPI sequencer's
+``m_axis_tdata``              out     128         sample beat, section 9
+``m_axis_tvalid``             out     1
+``m_axis_tready``             in      1
+``m_axis_tlast``              out     1           always 1
+``i2c_scl_oe_o``              out     1           high: pull SCL low (open drain)
+``i2c_scl_i``                 in      1           SCL pin value, asynchronous
+``i2c_sda_oe_o``              out     1           high: pull SDA low (open drain)
+``i2c_sda_i``                 in      1           SDA pin value, asynchronous
+``int_i``                     in      N           data-ready per sensor, asynchronous
+``irq_o``                     out     1           interrupt, active high, level
+``timebase_o``                out     32          free-running time base for companion blocks
+============================  ======  ==========  ==============================================
+
+N is ``CFG.num_sensors``. The pads and the pull-up resistors are outside the block; a pad
+pulls its line low while its ``*_oe_o`` is high and leaves it to the pull-up otherwise.
+Both outputs come straight from flops; both inputs pass through ``ivory_sync_cell``.
+There is no combinational path from an input pin to an output pin.
+
+3. Configuration
+================
+
+One packed struct, ``ivory_accel_i2c_pkg::i2c_cfg_t``, passed to every I2C unit as
+parameter ``CFG``. Out-of-range values stop elaboration.
+
+=====================  ========  ======================  =======================================
+field                  default   legal range             meaning
+=====================  ========  ======================  =======================================
+``num_sensors``        2         1 .. 8                  sensor slots on the bus
+``scl_low_cycles``     75        65 .. 183               L: SCL low phase (1.5 us)
+``scl_high_cycles``    50        >= 30                   Hc: SCL high phase, counted from SCL
+                                                         seen high (1.0 us)
+(both)                           L + Hc >= 125           SCL period at least 2.5 us (400 kHz)
+``glitch_cycles``      8         >= 1                    high samples that qualify INT (160 ns)
+``watchdog_cycles``    125,000   >= 1                    two 800 Hz periods without data-ready
+``fifo_depth``         16        2 .. 32                 sample FIFO entries
+``stretch_limit``      50,000    >= 16                   cycles SCL may stay low after the master
+                                                         released it (1 ms) before the bus is
+                                                         declared stuck
+=====================  ========  ======================  =======================================
+
+The limits on L and Hc are the Fast-mode minimums of the I2C-bus specification (t_LOW
+1.3 us = 65 cycles, t_HIGH 0.6 us = 30 cycles, f_SCL 400 kHz); the upper limit on L keeps
+the data hold time Q = floor(L / 4) cycles at or under 0.9 us (45 cycles).
+
+Named constants in the package: ``SyncStages`` = 2 (from the SPI package), ``I2cAddrW`` = 7,
+``MaxAckBytes`` = 8, ``PollPeriodDefaultI2c`` = 62,500 cycles (800 Hz),
+``StuckWindowCycles`` = 12. The reused SPI units take the SPI configuration struct; the I2C
+top derives one from ``CFG`` (section 11).
+
+4. The I2C bus and the bit engine
+=================================
+
+4.1 Transfers
+-------------
+
+Single master, 7-bit addressing, MSB first. The register byte carries the 6-bit register
+address with its two upper bits zero. A = ACK from the target (SDA low in the ninth clock),
+N = NACK (SDA high), Am = ACK from the master, Nm = NACK from the master.
+
+::
+
+   register write (1..6 data bytes):
+     S | dev[6:0] 0 | A | 0 0 reg[5:0] | A | data0 | A | ... | data(n-1) | A | P
+
+   burst read (1..6 data bytes):
+     S | dev[6:0] 0 | A | 0 0 reg[5:0] | A | Sr | dev[6:0] 1 | A | byte0 | Am | ... | byte(n-1) | Nm | P
+
+The ADXL345 increments the register address after each byte of a multi-byte access
+(ADXL345 data sheet, I2C section; there is no MB bit on I2C), so six bytes from 0x32 are
+DATAX0, DATAX1, DATAY0, DATAY1, DATAZ0, DATAZ1. The init table uses one-byte writes and
+one-byte reads; a sample is a six-byte read.
+
+A NACK where the target must ACK ends the transfer at once with a STOP: on the device
+address (either direction) it is an address NACK, on the register byte or a write data
+byte a data NACK.
+
+4.2 One bit
+-----------
+
+L = ``scl_low_cycles`` (75), Hc = ``scl_high_cycles`` (50), Q = floor(L / 4) (18),
+S = floor(Hc / 2) (25). Every symbol on the wire, START and STOP excepted, is one SCL
+clock:
+
+::
+
+   edge:       f          f+Q                      f+L          f+L+2                 f+L+2+Hc
+               |           |                        |             |                      |
+   SCL (wire) ‾\__________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\___
+   SCL seen    ‾‾‾\____________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   SDA (mast.) ==========X==================================================================X==
+                          ^ master changes SDA             ^ released ^ high phase counted    ^ next
+                                                              SCL       from here, sample at  bit
+                                                                        high cycle S+1
+
+- **Low phase**: the master pulls SCL low at edge f and releases it at edge f + L (the
+  master's own count: nobody else can hold SCL high).
+- **Data change**: the master changes ``sda_oe`` at edge f + Q, a quarter of the low phase
+  after its falling edge, and at no other edge of a clock (START, Sr and STOP excepted,
+  section 4.3). For a bit the target sends and for the target's ACK slot it releases SDA
+  at f + Q; in its own ACK slot of a read it pulls SDA low there (ACK) or releases it
+  (NACK after the last byte).
+- **High phase**: counted from the first cycle in which the synchronized SCL reads high.
+  A target that holds SCL low (clock stretching) lengthens the low phase on the wire; the
+  rise time of the line is absorbed the same way. The high phase lasts Hc cycles of the
+  synchronizer output; the master pulls SCL low again at their end. With a line that
+  follows the pad within the cycle, SCL reads high at the synchronizer output two cycles
+  after the release, so SCL is high on the wire for Hc + 2 = 52 cycles.
+- **Sampling**: the master takes the synchronized SDA in high-phase cycle S + 1 (26 of 50),
+  the middle of the high phase; it shows the pin as it was ``SyncStages`` cycles earlier,
+  well inside the high phase.
+
+"A line that follows the pad within the cycle" means: ``scl_i`` and ``sda_i`` show the
+wired AND of the master's and the targets' drivers before the next rising edge of
+``clk_i`` after a change. With no stretching and such lines, one SCL period is
+P = L + Hc + ``SyncStages`` = 127 cycles (2.54 us, 393.7 kHz). Every count below assumes that.
+
+4.3 START, repeated START, STOP
+-------------------------------
+
+::
+
+   START (bus free, both lines high, request accepted at edge a):
+   edge:        a                      a+Hc
+   SDA  ‾‾‾‾‾‾‾‾\_________________________________ ...
+   SCL  ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\__________ ...   first bit's low phase
+        t_HD;STA = Hc (50) cycles
+
+   repeated START (after the register byte's ACK; a clock whose high phase ends in Sr):
+   edge:    f     f+Q            f+L   f+L+2          f+L+2+Hc        f+L+2+2Hc
+   SCL  ‾‾‾\_____________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_____ ...
+   SDA  ====X (released) ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_________________________ ...
+                                     t_SU;STA = Hc+2  t_HD;STA = Hc
+                                     (52) cycles      (50) cycles
+
+   STOP (after the last ACK or NACK; a clock whose high phase ends in P):
+   edge:    f     f+Q            f+L   f+L+2          f+L+2+Hc = s
+   SCL  ‾‾‾\_____________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   SDA  ====X______________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+                                     t_SU;STO = Hc+2   response at edge s, then t_BUF
+                                     (52) cycles
+
+The master changes SDA while SCL is high only at these three conditions, and when it
+abandons a stuck bus (section 4.5).
+
+4.4 Transfer lengths
+--------------------
+
+From the accepting edge (SDA falls for START) to the STOP's SDA release, which is the
+edge of the response:
+
+=======================================  ===================================  ==============
+transfer                                 symbols                              cycles
+=======================================  ===================================  ==============
+register write, n data bytes             S + (19 + 9n) P                      Hc + (19+9n) P
+one-byte write (init entry)              S, 27 clocks, P                      3,606
+burst read, n data bytes                 S + 18 P + Sr + 9 P + 9n P + P       2 Hc + (29+9n) P
+one-byte read (init readback)            S, 18 clocks, Sr, 18 clocks, P       4,926
+six-byte read (sample)                   S, 18 clocks, Sr, 63 clocks, P       10,641
+=======================================  ===================================  ==============
+
+Sr counts as P + Hc (one clock and its START hold), STOP as P, START as Hc. A six-byte
+read is 83 SCL periods plus two START holds. Clock stretching adds its length.
+
+4.5 Bus free, line check, bus clear and time-outs
+-------------------------------------------------
+
+**t_BUF.** After a STOP (and after reset) the engine accepts no request until both
+synchronized lines have read high for L consecutive cycles. With a line that follows the
+pad, the earliest accepting edge is L + 3 = 78 cycles after the STOP's edge s (1.56 us).
+If the lines do not come free within 2L cycles, the engine takes requests anyway and the
+line check below deals with the bus.
+
+**Line check.** A request accepted while the bus is free starts at once (START at the
+accepting edge). Otherwise the engine checks the lines before it starts:
+
+===============================================  ===========================================
+synchronized lines                               action
+===============================================  ===========================================
+both high for L cycles (bus free)                START
+SCL low                                          wait; SCL low for ``stretch_limit`` cycles:
+                                                 response BUS_STUCK, no transfer
+SCL high, SDA low for L consecutive cycles       bus clear (once per request), then check
+                                                 again; if SDA is still held low after it:
+                                                 response BUS_STUCK
+===============================================  ===========================================
+
+**Bus clear.** For a target left driving SDA low (a reset that cut its read, say): up to
+nine SCL clocks with SDA released, each with the timing of section 4.2. After each clock
+the master looks at the SDA sample; as soon as it reads high, a STOP follows, then the
+bus-free wait and the line check of the request. If SDA is still low after the ninth
+clock, no STOP is possible: the engine releases both lines and answers BUS_STUCK.
+``bus_clear_o`` pulses once when a bus clear starts (the bus-clear counter and IRQ).
+After reset the first request runs the check, so a target left driving SDA is freed
+before the first transfer.
+
+**Clock stretching and STRETCH_LIMIT.** After each SCL release the engine waits for SCL to
+read high. If it stays low for ``stretch_limit`` cycles (1 ms), the transfer ends at once:
+the master releases SDA (SCL is already released), answers BUS_STUCK with the bytes read
+so far, and goes to the bus-free wait. No STOP is sent on a stuck bus.
+
+4.6 Timing table
+----------------
+
+Limits: I2C-bus specification, Fast-mode table, and the ADXL345 data sheet, I2C timing
+table (the same figures). "This design" is the default configuration; the cycle figures
+are those of a line that follows the pad within the cycle; on a real bus the rise time
+delays the synchronizer by its length and the rise of SCL is absorbed into the low phase.
+The synchronizer adds 2 cycles (40 ns) to every seen edge, 3 (60 ns) for an asynchronous
+edge in the worst case.
+
+==============  ===================  ==========================  =========================================
+figure          Fast-mode limit      this design, cycles         ns, and how
+==============  ===================  ==========================  =========================================
+f_SCL           <= 400 kHz           P = L + Hc + 2 = 127        393.7 kHz; any stretch or rise time
+                                                                 only lowers it
+t_LOW           >= 1.3 us            L = 75                      1,500 between the master's own edges;
+                                                                 longer on the wire by the rise time
+t_HIGH          >= 0.6 us            Hc + 2 = 52                 1,040; at least Hc (1,000) after SCL is
+                                                                 seen high
+t_HD;STA        >= 0.6 us            Hc = 50                     1,000 (START and Sr)
+t_SU;STA        >= 0.6 us            Hc + 2 = 52                 1,040 (Sr: SCL high before SDA falls)
+t_SU;DAT        >= 100 ns            L - Q = 57                  1,140 before SCL is released; the SDA
+                                                                 rise time (<= 300 ns) comes off it
+t_HD;DAT        0 .. 0.9 us          Q = 18                      360 after the master pulls SCL low;
+                                                                 also above the 300 ns internal hold
+                                                                 the ADXL345 data sheet asks of a
+                                                                 transmitter
+t_SU;STO        >= 0.6 us            Hc + 2 = 52                 1,040
+t_BUF           >= 1.3 us            L + 3 = 78                  1,560; at least L (1,500) after SDA is
+                                                                 seen high
+t_r, t_f        <= 300 ns            --                          bus property (pull-up, load); the
+                                                                 engine tolerates any rise time
+sample point    --                   high cycle S + 1 = 26       SDA as it was 26 cycles after SCL was
+                                                                 released: mid-way through its 52
+target hold     <= 0.9 us            --                          a target's bit is sampled L + 26 = 101
+                                                                 cycles (2,020 ns) after SCL fell
+==============  ===================  ==========================  =========================================
+
+4.7 Request and response
+------------------------
+
+``i2c_req_t`` (``ivory_accel_i2c_pkg``):
+
+==============  =====  ============================================================
+field           bits   meaning
+==============  =====  ============================================================
+``sensor``      3      slot index, returned in the response
+``dev_addr``    7      7-bit device address
+``cmd.read``    1      1: burst read, 0: register write
+``cmd.addr``    6      first register; sent as the register byte {2'b00, addr}
+``cmd.nbytes``  3      data bytes, 1 .. 6
+``cmd.wdata``   6 x 8  write bytes, byte 0 first on the wire; ignored for reads
+==============  =====  ============================================================
+
+``cmd`` is the SPI package's ``spi_cmd_t``, so the sensor controller's request passes
+through unchanged.
+
+``i2c_rsp_t``:
+
+==============  =====  ============================================================
+field           bits   meaning
+==============  =====  ============================================================
+``sensor``      3      from the request
+``read``        1      from the request
+``rdata``       6 x 8  read bytes, byte 0 first received; bytes not read are zero
+``ack``         8      bit i: the target ACKed the i-th byte the master sent
+                       (0 device address + W, 1 register, then the write data bytes,
+                       or 2 device address + R); bits not reached are zero
+``err``         2      ``I2cErrNone`` 0, ``I2cErrAddrNack`` 1, ``I2cErrDataNack`` 2,
+                       ``I2cErrBusStuck`` 3
+==============  =====  ============================================================
+
+Handshake as the SPI engine's: ``req_ready_o`` is high only when the engine is idle and
+the bus-free wait is over; an accepted request starts at the accepting edge when the bus
+is free. The requester holds its request stable while valid and not ready. The engine
+issues exactly one response per accepted request, with a one-cycle ``rsp_valid_o``, at the
+edge of the STOP's SDA release (or of the BUS_STUCK decision). A transfer ends only by
+finishing, by a NACK, by a time-out, or by reset.
+
+4.8 Reset
+---------
+
+Reset is asynchronous on both ``*_oe_o`` flops: SCL and SDA are released at once, wherever
+the transfer was. The target sees a cut transfer; if it was sending a 0 it keeps SDA low,
+and the bus clear frees it before the first transfer after reset (section 4.5). After
+reset the engine starts in the bus-free wait.
+
+4.9 Engine interface
+--------------------
+
+``ivory_i2c_engine`` #(``CFG`` (``i2c_cfg_t``), ``req_t`` = ``i2c_req_t``, ``rsp_t`` =
+``i2c_rsp_t``): ``clk_i``, ``rst_ni``; ``req_valid_i``, ``req_ready_o``, ``req_i``;
+``rsp_valid_o``, ``rsp_o``; ``bus_clear_o`` (one-cycle pulse at the start of a bus clear);
+``scl_level_o``, ``sda_level_o`` (synchronized line levels, for BUS_STATUS);
+``scl_oe_o``, ``scl_i``, ``sda_oe_o``, ``sda_i`` (raw pins).
+
+5. Errors
+=========
+
+Per sensor; the other sensors are unaffected, except that the bus is shared.
+
+=================================  ==========================  ==================================================
+error                              detection                   action
+=================================  ==========================  ==================================================
+NACK on an init access             ACK bit read high           counts as a failed attempt: the same retry and
+                                   (``err`` ADDR or DATA       FAILED rules as a readback mismatch; NACK
+                                   NACK)                       counter, sticky NACK status, IRQ NACK
+NACK on a data read                ACK bit read high           no beat; NACK counter, sticky NACK status, IRQ
+                                                               NACK; the sensor re-runs init (it lost power or
+                                                               state) and its next beat carries FIRST
+SDA held low when the engine       SDA low, SCL high, L        bus clear: up to nine SCL clocks until SDA reads
+wants to start, or after reset     cycles, at the line check   high, then a STOP; bus-clear counter, IRQ
+                                                               BUS_CLEAR. Still low: as the next line
+SCL held low past STRETCH_LIMIT    SCL low ``stretch_limit``   transfer ends with BUS_STUCK, both lines released,
+(or SDA still low after a bus      cycles after release        sticky BUS_STUCK status, bus-stuck counter, IRQ
+clear)                                                         BUS_STUCK; the access counts as failed for its
+                                                               sensor: a failed attempt in init, in streaming no
+                                                               beat and init again
+all six bytes 0xFF, ACKed          frame builder               SUSPECT, as in the SPI block
+no data-ready, INT stuck, init     as the SPI block            as the SPI block (doc/accel_seq.rst, section 11)
+readback mismatch, FIFO full
+=================================  ==========================  ==================================================
+
+An all-0xFF read is ACKed by definition here: a read that the target did not ACK produces
+no beat. A floating SDA reads as a NACK on the device address.
+
+6. Register map
+===============
+
+The SPI sequencer's map is kept: every offset, field, access and reset rule of
+doc/accel_seq.rst section 10 holds, with the differences and additions below. Offsets not
+listed in either answer SLVERR.
+
+Changed reset values and read-only contents:
+
+=============  ==============  ==================================================================
+register       value           why
+=============  ==============  ==================================================================
+ID (0x000)     0x41434932      "ACI2": software tells the blocks apart
+CONFIG (0x008) from CFG        [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH, [23:16] zero (no SCLK),
+                               [31:24] GLITCH_CYCLES (low 8 bits)
+WATCHDOG       from CFG        WATCHDOG_CYCLES (125,000)
+INIT_ENTRY0..3 I2C table       section 7
+POLL_PERIOD    62,500          800 Hz, the I2C data rate (the SPI block's 15,625 would load the
+                               bus more than it can carry)
+=============  ==============  ==================================================================
+
+Added global registers:
+
+======  ================  ======  ============  ============================================
+offset  name              access  reset         fields
+======  ================  ======  ============  ============================================
+0x030   BUS_STATUS        RO/W1C  0             [0] BUS_STUCK sticky (W1C); [8] SCL level,
+                                                [9] SDA level (synchronized, live, RO)
+0x034   BUS_CLEAR_COUNT   RO      0             bus clears started (wraps)
+0x038   BUS_STUCK_COUNT   RO      0             BUS_STUCK responses (wraps)
+0x03C   I2C_TIMING        RO      from CFG      [7:0] SCL_LOW_CYCLES, [15:8] SCL_HIGH_CYCLES
+                                                (low 8 bits of each)
+0x048   STRETCH_LIMIT     RO      from CFG      STRETCH_LIMIT in cycles
+======  ================  ======  ============  ============================================
+
+IRQ_STATUS and IRQ_ENABLE gain [6] NACK, [7] BUS_CLEAR, [8] BUS_STUCK (bits 0 .. 5 as the
+SPI block's).
+
+Added per-sensor registers, at 0x100 + 0x40 x s, s < N:
+
+======  ===============  ======  ============  ===============================================
+offset  name             access  reset         fields
+======  ===============  ======  ============  ===============================================
+0x24    STATUS           RO/W1C  0             as the SPI block's, plus [11] NACK (sticky,
+                                               W1C): a transfer of this sensor was NACKed
+0x38    DEVICE_ADDR      RW(s)   0x53 / 0x1D   [6:0] 7-bit device address: 0x53 (ALT ADDRESS
+                                               low) for even s, 0x1D (high) for odd s
+0x3C    NACK_COUNT       RO      0             NACKed transfers of this sensor (wraps)
+======  ===============  ======  ============  ===============================================
+
+DEVICE_ADDR is a shadow like the init table: it takes effect at the next apply, and a
+sensor whose DEVICE_ADDR was written since the last apply restarts init from entry 0 with
+a fresh attempt count, as one whose table was written. Only two ADXL345 fit one bus (the
+data sheet offers two addresses); slots 2 .. 7 reset to the same two addresses and need
+distinct DEVICE_ADDR values (other ADXL345-class parts) before they are enabled.
+
+7. Default init table
+=====================
+
+Per sensor, in this order, each written with a one-byte write and read back with a one-byte
+read, mask 0xFF:
+
+=====  =============  ======  =====  ===========================================================
+entry  register       addr    data   meaning
+=====  =============  ======  =====  ===========================================================
+0      DATA_FORMAT    0x31    0x0F   SPI bit clear (I2C), full resolution, left-justified,
+                                     +/-16 g: the axis assembly of the SPI block
+1      POWER_CTL      0x2D    0x08   measure
+2      BW_RATE        0x2C    0x0D   800 Hz output data rate (the data sheet's rate for 400 kHz
+                                     I2C)
+3      INT_ENABLE     0x2E    0x80   DATA_READY interrupt
+=====  =============  ======  =====  ===========================================================
+
+Entries 4 .. 7 are off. FORMAT (and each beat's FORMAT field) is 0x0F after init.
+
+8. Sensor controller, scheduler, qualifier, FIFO
+================================================
+
+As the SPI block's (doc/accel_seq.rst, sections 5, 6, 8, 9), with the I2C response error:
+
+- a response with ``err`` != none to an init access is a failed attempt (as a mismatch);
+- a response with ``err`` != none to a data read gives no frame; the sensor re-runs init,
+  and its next beat carries FIRST; the sequence number still counted the granted read;
+- a NACK (address or data) raises the sensor's NACK event; BUS_STUCK is counted once per
+  response by the register block from the engine's response.
+
+The stuck-INT window after a completed read is ``StuckWindowCycles`` (12) cycles, the SPI
+block's 2H at its default. The ADXL345 clears DATA_READY when the data registers are read,
+so INT has fallen by the STOP.
+
+9. Sample beat
+==============
+
+Bit-identical to the SPI sequencer's beat: doc/accel_seq.rst, section 7 (layout, flags,
+axis assembly). FORMAT is the verified DATA_FORMAT, 0x0F with the default table.
+
+10. Latency and bus budget
+==========================
+
+Default configuration, no clock stretching, bus otherwise idle. The fixed parts are the SPI
+block's (doc/accel_seq.rst, section 12): 10 cycles from the pin to the qualify pulse, about
+3 from there to the accepting edge, about 4 from the response to tvalid. Figures here are
+computed from section 4.4, not measured.
+
+=======================================  ============  ======================================
+target                                   limit         budget
+=======================================  ============  ======================================
+one sensor, INT pin rise to tvalid       10,800        10 + 3 + 10,641 + 4 = 10,658
+two sensors rising together, last        21,600        10 + 3 + 10,641 + (78 + 2) + 10,641
+tvalid                                                 + 4 = 21,379
+two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,641 + 80) / 62,500
+                                                       = 34 %
+=======================================  ============  ======================================
+
+The 78 + 2 is t_BUF and the scheduler's hand-off between two reads. A maintenance access
+already on the bus (up to 4,926 + 80 cycles for an init readback) can delay a data read by
+that much. Init of one sensor takes 4 x (3,606 + 80 + 4,926 + 80) = 34,768 cycles (0.7 ms).
+
+At 800 Hz (62,500 cycles) one bus carries at most five sensors (5 x 10,721 = 86 %). More
+sensors need a lower data rate in the init table (BW_RATE 0x0C, 400 Hz: eight sensors use
+69 %) and a WATCHDOG_CYCLES of two of those periods (250,000).
+
+11. Reuse of the SPI sequencer's units
+======================================
+
+The SPI block's ports, behaviour, register map, tests and measured figures stay as they
+are. The SPI structs (``ivory_accel_pkg``) do not change, because the SPI unit tests check
+their widths at the ports. The I2C block passes its own struct types through the units'
+type parameters; a unit that reads or writes an I2C-only field does so inside a generate
+branch selected by a new parameter whose default is the SPI behaviour, and a new input
+port has a default value, so the SPI top and the SPI test wrappers compile unchanged.
+Verilator, slang and Yosys (``read_slang``) were each run on a small probe of both
+mechanisms and accepted them.
+
+The reused units take the SPI configuration struct ``accel_cfg_t``; the I2C top derives
+it from ``CFG``: ``num_sensors``, ``glitch_cycles``, ``watchdog_cycles``, ``fifo_depth``
+copied, ``sclk_div`` = ``StuckWindowCycles`` (12; the sensor controller uses it only for the
+stuck window).
+
+=======================  ==================  =================================================
+unit                     reuse               what changes
+=======================  ==================  =================================================
+``ivory_accel_pkg``      as is               types and constants used by both blocks
+``ivory_timebase``       as is               --
+``ivory_int_qualifier``  as is               --
+``ivory_frame_builder``  as is               --
+``ivory_stream_fifo``    as is               --
+``ivory_sensor_ctrl``    generalised         input ``done_err_i`` (response error, default
+                                             none): an error on an init access is a failed
+                                             attempt, on a data read init again; event type
+                                             ``i2c_sensor_event_t`` with ``nack`` (SPI:
+                                             ``sensor_event_t``, no such field)
+``ivory_scheduler``      generalised         engine types ``i2c_req_t``/``i2c_rsp_t``; input
+                                             ``dev_addr_i[N]`` (default zero) copied into the
+                                             request's ``dev_addr`` for the owner; the
+                                             response's ``err`` passed to the owner with
+                                             ``done`` and a frame only when ``err`` is none
+``ivory_csr``            generalised         parameters for ID, CONFIG word, POLL_PERIOD and
+                                             init-table reset values; behind one parameter
+                                             (default off): DEVICE_ADDR shadow and active
+                                             copies (output ``dev_addr_o[N]``), NACK_COUNT,
+                                             STATUS.NACK, the global bus registers and IRQ
+                                             bits 6 .. 8; inputs ``bus_clear_i``,
+                                             ``bus_stuck_i``, bus levels
+``ivory_spi3w_engine``   not used            --
+``ivory_i2c_engine``     new                 section 4
+``ivory_accel_i2c_seq``  new                 top: flat ports, reset synchronizer, instances
+                                             and wiring
+``ivory_accel_i2c_pkg``  new                 ``i2c_cfg_t``, request/response, I2C sensor
+                                             configuration and event types, register offsets
+                                             added, constants
+=======================  ==================  =================================================
+
+rtl/accel_i2c/accel_i2c.f names every file the block needs: the SPI package, the
+rtl/common wrappers, the reused units from rtl/accel_seq/, and the I2C files.
+
+12. Verification plan
+=====================
+
+cocotb 2.1 on Verilator with assertions on, from a random initial state, fixed seeds with
+readable names, as the SPI block's. Tests are written from this specification by someone
+other than the designer.
+
+- **Target model** (Python, per sensor): the ADXL345's I2C side: 64-byte register file,
+  address match on DEVICE_ADDR, ACK/NACK, auto-increment on multi-byte access, INT raised
+  at its data rate and dropped after the burst, open-drain SCL and SDA resolved with the
+  engine's outputs (wired AND), and fault injection: NACK on address or data, SDA stuck low
+  (also across a reset), SCL stretch (short, and past STRETCH_LIMIT), readback corruption,
+  all-ones data.
+- **Bus monitor**: START/STOP legality, SDA stable while SCL is high except for START,
+  Sr, STOP, and the timing table of section 4.6 measured on the pins.
+- **Models**: the SPI sequencer model, reused for the beats; the register model extended by
+  section 6; cocotbext-axi drives the register port and receives the stream.
+- **Trace**: sigrok-cli's I2C decoder decodes a trace of the init writes; the decoded
+  writes are compared with the model's.
+
+Cover points:
+
+===================================================  =========================================
+point                                                test
+===================================================  =========================================
+write and read of 1..6 bytes, both device addresses  engine unit test
+exact cycle counts of section 4.4                    engine unit test
+address NACK, data NACK (register and data byte)     engine unit test
+clock stretch below and past STRETCH_LIMIT           engine unit test
+bus clear: SDA freed after k of 9 clocks, and never  engine unit test
+reset at random points, SDA left low by the target   engine unit test, top level
+t_BUF between back-to-back transfers                 engine unit test
+init writes decoded by sigrok-cli                    engine unit test, top level
+two sensors, 800 Hz, 64 periods, beats equal model   top level
+latency: one sensor, two together                    top level
+NACK on init and on a data read, others unaffected   top level
+DEVICE_ADDR change and apply                         top level
+glitch filter 1..7 never, 8+ always                  top level (qualifier as in the SPI block)
+NUM_SENSORS = 1 and 8                                top level (wrapper tops)
+===================================================  =========================================
+
+13. Limits of this design
+=========================
+
+- The inputs have no 50 ns spike filter (t_SP of the I2C-bus specification's Fast-mode
+  table): a spike on SDA in the sampling cycle, or on SCL while the engine waits for it to
+  rise, is taken as a level.
+- t_LOW is counted between the master's own edges; a slow fall of SCL at the pad (the
+  master's own pull-down against the bus load) comes off the 200 ns margin over 1.3 us.
+- The master does not check that SDA is high before it sends Sr or after it sends STOP;
+  a target that holds SDA low there is found by the line check of the next transfer.
+
+The block's known-issues list is the README's.
