@@ -37,7 +37,7 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible
+lint: lint-verilator lint-slang lint-format lint-verible lint-i2c
 
 lint-verilator:
 	@$(call need,verilator)
@@ -92,7 +92,7 @@ test:
 
 # Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
 # an undriven, a multiply driven or an initialised net (flow/accel_seq/elab.tcl).
-elab:
+elab: elab-i2c
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@run_elab() { \
@@ -122,3 +122,24 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
+I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
+I2C_TOP      := ivory_i2c_engine
+
+.PHONY: lint-i2c elab-i2c
+
+lint-i2c:
+	@$(call need,verilator)
+	@$(call need,slang)
+	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
+	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
+
+elab-i2c:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/$(I2C_TOP).log; \
+	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
+	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	  || { tail -n 40 $$log; exit 1; }
