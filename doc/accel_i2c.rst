@@ -233,11 +233,13 @@ accepting edge). Otherwise the engine checks the lines before it starts:
 synchronized lines                               action
 ===============================================  ===========================================
 both high for L cycles (bus free)                START
-SCL low                                          wait; SCL low for ``stretch_limit`` cycles:
-                                                 response BUS_STUCK, no transfer
 SCL high, SDA low for L consecutive cycles       bus clear (once per request), then check
                                                  again; if SDA is still held low after it:
                                                  response BUS_STUCK
+anything else (SCL held low, lines moving)       wait; bus still not free ``stretch_limit``
+                                                 cycles after the check began (or after the
+                                                 bus clear's STOP): response BUS_STUCK, no
+                                                 transfer
 ===============================================  ===========================================
 
 **Bus clear.** For a target left driving SDA low (a reset that cut its read, say): up to

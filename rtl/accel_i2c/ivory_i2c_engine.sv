@@ -300,42 +300,38 @@ module ivory_i2c_engine
           end
         end
         StCheck: begin
+          // The check is bounded: a bus that neither comes free nor shows a held SDA within
+          // the stretch limit (SCL held low, or lines that keep moving) is reported stuck.
+          timer_q <= timer_q + TimerW'(1);
           if (bus_free) begin
             state_q     <= StStartHold;
             phase_cnt_q <= '0;
             sda_oe_q    <= 1'b1;
-          end else if (!scl_sync) begin
-            // A target holds SCL: wait up to the stretch limit.
+          end else if (scl_sync && !sda_sync && phase_cnt_q == SdaStuckLast) begin
+            // SDA low with SCL high for L cycles: a target is holding it, no edge is due.
             phase_cnt_q <= '0;
-            timer_q     <= timer_q + TimerW'(1);
-            if (timer_q == StretchLast) begin
+            if (!cleared_q) begin
+              state_q     <= StLow;
+              sym_q       <= SymClear;
+              clear_cnt_q <= '0;
+              cleared_q   <= 1'b1;
+              bus_clear_q <= 1'b1;
+              scl_oe_q    <= 1'b1;
+            end else begin
               state_q     <= StBusFree;
               timer_q     <= '0;
               rsp_q.err   <= I2cErrBusStuck;
               rsp_valid_q <= 1'b1;
             end
-          end else if (!sda_sync) begin
-            // SDA low with SCL high for L cycles: a target is holding it, no edge is due.
+          end else if (timer_q == StretchLast) begin
+            state_q     <= StBusFree;
             timer_q     <= '0;
+            phase_cnt_q <= '0;
+            rsp_q.err   <= I2cErrBusStuck;
+            rsp_valid_q <= 1'b1;
+          end else if (scl_sync && !sda_sync) begin
             phase_cnt_q <= phase_cnt_q + PhaseCntW'(1);
-            if (phase_cnt_q == SdaStuckLast) begin
-              phase_cnt_q <= '0;
-              if (!cleared_q) begin
-                state_q     <= StLow;
-                sym_q       <= SymClear;
-                clear_cnt_q <= '0;
-                cleared_q   <= 1'b1;
-                bus_clear_q <= 1'b1;
-                scl_oe_q    <= 1'b1;
-              end else begin
-                state_q     <= StBusFree;
-                rsp_q.err   <= I2cErrBusStuck;
-                rsp_valid_q <= 1'b1;
-              end
-            end
           end else begin
-            // Both lines high: the free count runs.
-            timer_q     <= '0;
             phase_cnt_q <= '0;
           end
         end
