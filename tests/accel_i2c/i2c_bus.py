@@ -1,0 +1,159 @@
+"""Open-drain SCL and SDA of the I2C bench: wired AND of the master's pull-downs and the targets'.
+
+Each line is high unless the master's `*_oe_o` or some target pulls it low. A change of the
+resolved level reaches the pin (`i2c_scl_i` / `i2c_sda_i`, the "wire" every target and the
+monitor see) after a delay, never on a rising edge of the clock: a seeded random delay inside
+the rise time for every rise, and for falls the line's own fall delay (drawn once per line
+inside the fall time, since a driven fall does not vary from edge to edge) with under 1 ns
+of jitter. A change reversed before it lands never reaches the wire: the line did not cross
+its threshold. Each wire change carries its cause: the master, or the target that changed
+the line.
+"""
+
+from __future__ import annotations
+
+import cocotb
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import Timer
+
+CLK_NS = 20
+CLK_PS = CLK_NS * 1000
+
+
+def now_ps() -> int:
+    return int(get_sim_time("ps"))
+
+
+def now_ns() -> float:
+    return get_sim_time("ns")
+
+
+def read_bit(handle):
+    """Value of a 1-bit handle, or None when it is not 0 or 1."""
+    value = handle.value
+    if not value.is_resolvable:
+        return None
+    return int(value)
+
+
+class OpenDrainLine:
+    """One open-drain line: its pull-downs, its resolved level and the pin (wire) level."""
+
+    def __init__(self, name, pin, rng, clock_phase_ps, rise_ps, fall_ps):
+        self.name = name
+        self.pin = pin
+        self.rng = rng
+        self.clock_phase_ps = clock_phase_ps
+        self.rise_ps = rise_ps
+        self.fall_ps = fall_ps
+        self.master_low = False
+        self.pullers: set[str] = set()
+        self.resolved = 1
+        self.wire = 1
+        self.wire_changed_ps = 0
+        self.wire_cause = None
+        self._generation = 0
+        self._fall_base_ps = None
+        self.listeners = []
+        self.pin.value = 1
+
+    def set_delays(self, rise_ps, fall_ps):
+        self.rise_ps = rise_ps
+        self.fall_ps = fall_ps
+        self._fall_base_ps = None
+
+    def set_master(self, low: bool):
+        self.master_low = bool(low)
+        self._update("master")
+
+    def pull(self, who: str, low: bool):
+        if low:
+            self.pullers.add(who)
+        else:
+            self.pullers.discard(who)
+        self._update(who)
+
+    def pulled_by(self, who: str) -> bool:
+        return who in self.pullers
+
+    def _delay_ps(self, rising: bool) -> int:
+        if not rising and self._fall_base_ps is None:
+            self._fall_base_ps = self.rng.randint(1, max(1, self.fall_ps - 999))
+        while True:
+            if rising:
+                delay = self.rng.randint(1, max(1, self.rise_ps))
+            else:
+                delay = self._fall_base_ps + self.rng.randint(0, 999)
+            if (now_ps() + delay - self.clock_phase_ps) % CLK_PS != 0:
+                return delay
+
+    def _update(self, cause):
+        level = 0 if (self.master_low or self.pullers) else 1
+        if level == self.resolved:
+            return
+        self.resolved = level
+        self._generation += 1
+        if level == self.wire:
+            return  # reversed before it landed
+        delay = self._delay_ps(level == 1)
+        cocotb.start_soon(self._land(level, delay, self._generation, cause))
+
+    async def _land(self, level, delay_ps, generation, cause):
+        await Timer(delay_ps, unit="ps")
+        if generation != self._generation:
+            return
+        self.wire = level
+        self.wire_cause = cause
+        self.wire_changed_ps = now_ps()
+        self.pin.value = level
+        for listener in list(self.listeners):
+            listener(self.name, level, self.wire_changed_ps)
+
+
+class I2cBus:
+    """SCL and SDA of one bench; rise_ns and fall_ns are the largest pin delays.
+
+    A delay under one clock period gives "a line that follows the pad within the cycle"
+    (specification, section 4.2): the master's change reaches the pin before the next edge.
+    """
+
+    def __init__(self, dut, rng, clock_phase_ps, rise_ns=19.999, fall_ns=19.999):
+        self.dut = dut
+        rise_ps = int(round(rise_ns * 1000))
+        fall_ps = int(round(fall_ns * 1000))
+        self.scl = OpenDrainLine("scl", dut.scl_i, rng, clock_phase_ps, rise_ps, fall_ps)
+        self.sda = OpenDrainLine("sda", dut.sda_i, rng, clock_phase_ps, rise_ps, fall_ps)
+        self._tasks = []
+
+    def set_delays(self, rise_ns, fall_ns):
+        for line in (self.scl, self.sda):
+            line.set_delays(int(round(rise_ns * 1000)), int(round(fall_ns * 1000)))
+
+    def listen(self, callback):
+        """callback(line_name, level, time_ps) at every wire change of either line."""
+        self.scl.listeners.append(callback)
+        self.sda.listeners.append(callback)
+
+    def start(self):
+        """Follow the master's output enables (X counts as released: reset holds them)."""
+        self.scl.set_master(read_bit(self.dut.scl_oe_o) == 1)
+        self.sda.set_master(read_bit(self.dut.sda_oe_o) == 1)
+        self._tasks = [
+            cocotb.start_soon(self._follow(self.dut.scl_oe_o, self.scl)),
+            cocotb.start_soon(self._follow(self.dut.sda_oe_o, self.sda)),
+        ]
+
+    def stop(self):
+        """Stop following the master (another bench takes over the same pins)."""
+        for task in self._tasks:
+            task.cancel()
+        self._tasks = []
+
+    @staticmethod
+    async def _follow(handle, line):
+        while True:
+            await handle.value_change
+            line.set_master(read_bit(handle) == 1)
+
+    def levels(self):
+        return self.scl.wire, self.sda.wire
