@@ -25,13 +25,15 @@ from i2c_target import (
     DATA_REGS,
     READ_ONLY_REGS,
     REG_COUNT,
+    REG_INT_SOURCE,
     Adxl345I2cTarget,
     power_on_registers,
 )
 
-CLOCK_PHASE_PS = 1000  # the clock starts high at 1 ns: rising edge k at 1 ns + k * 20 ns
+CLOCK_PHASE_PS = 1000  # rising edge k at 1 ns + k * 20 ns
 ABSENT_ADDR = 0x2A  # no target answers here
 SYNC_STAGES = 2  # ivory_accel_pkg::SyncStages
+NUM_SENSORS = 2  # the wrapper keeps the default slot count; requests name a slot below it
 # Registers with no side effect on reads or writes (THRESH_TAP .. TAP_AXES).
 RW_SPAN = (0x1D, 0x2A)
 # BUS_STUCK is decided stretch_limit cycles after the release; the spec does not pin the
@@ -208,10 +210,18 @@ class EdgeChecker:
         if sda_oe:
             if self.active:
                 self._after_high_phase(edge, "repeated START")
-            elif bench.start_at_accept:
+            else:
                 accepted = bench.last_accept_edge
-                if accepted != edge:
-                    self._bad(edge, f"START at edge {edge}, request accepted at edge {accepted}")
+                if accepted is None or accepted > edge:
+                    self._bad(edge, f"START at edge {edge} with no request accepted")
+                elif accepted != edge and bench.bus_free_at(accepted):
+                    self._bad(
+                        edge,
+                        f"START at edge {edge}; the request was accepted at edge {accepted} "
+                        "with the bus free, where the START belongs",
+                    )
+                elif accepted == edge and bench.bus_free_at(accepted) is False:
+                    self._bad(edge, f"START at edge {edge} with the bus not free")
             self.active = True
             self.last_sda_low_edge = edge
             self.pending_start_hold = True
@@ -254,14 +264,13 @@ class EngineBench:
         self.accepts: list[int] = []
         self.last_accept_edge = None
         self.bus_clear_edges: list[int] = []
+        self.scl_release_edges: list[int] = []
         self.ready_edges: list[tuple[int, int]] = []
         self.reset_release_edge = None
         self.in_reset = True
-        # With the bus free at the accepting edge the START comes at that edge (section 4.5);
-        # tests that hold a line at idle clear this.
-        self.start_at_accept = True
         self.problems: list[str] = []
         self.issued = 0
+        self.cut_requests = 0  # accepted, then cut by reset: no response
 
     # ------------------------------------------------------------------------------------------
     # Start-up and sampling
@@ -272,7 +281,9 @@ class EngineBench:
         dut.clk_i.value = Immediate(0)
         dut.req_valid_i.value = 0
         dut.req_i.value = 0
-        await Timer(CLOCK_PHASE_PS, unit="ps")
+        # Every test's clock has its rising edges at 1 ns + k * 20 ns of simulated time, so an
+        # edge index is a function of the time alone.
+        await Timer((CLOCK_PHASE_PS - now_ps()) % CLK_PS or CLK_PS, unit="ps")
         Clock(dut.clk_i, CLK_NS, unit="ns").start()
         assert len(dut.req_i) == structs.REQ_WIDTH, (
             f"req_i is {len(dut.req_i)} bits; the specification's i2c_req_t is {structs.REQ_WIDTH}"
@@ -323,6 +334,39 @@ class EngineBench:
         rise = None if release_edge is None else self.scl_rise_after(release_edge)
         return rise is not None and edge_at_or_after(rise) < edge
 
+    def pin_at_edge(self, line, edge):
+        changes = self.scl_changes if line == "scl" else self.sda_changes
+        return self._pin_at(changes, CLOCK_PHASE_PS + edge * CLK_PS)
+
+    def _check_levels(self, edge):
+        """scl_level_o / sda_level_o: the pins through the synchronizer, so the pin as it
+        was at one of the last SYNC_STAGES + 1 edges."""
+        if self.reset_release_edge is not None and edge <= self.reset_release_edge + SYNC_STAGES:
+            return  # the synchronizer still shows its reset value
+        for line, handle in (("scl", self.dut.scl_level_o), ("sda", self.dut.sda_level_o)):
+            value = read_bit(handle)
+            earlier = {self.pin_at_edge(line, edge - back) for back in range(1, SYNC_STAGES + 2)}
+            if value not in earlier:
+                self.problems.append(
+                    f"edge {edge}: {line}_level_o = {value}, the pin was {sorted(earlier)} at "
+                    f"the last {SYNC_STAGES + 1} edges"
+                )
+
+    def bus_free_at(self, edge):
+        """True when both pins were high at every edge of the last L + 4 before `edge` (the
+        engine sees the bus free), False when either was low in the last L - 2 (it cannot),
+        None in between."""
+        low = self.timing.low
+        recent = [
+            self.pin_at_edge("scl", e) and self.pin_at_edge("sda", e)
+            for e in range(edge - low - 4, edge)
+        ]
+        if all(recent):
+            return True
+        if not all(recent[-(low - 2):]):
+            return False
+        return None
+
     async def _sample(self):
         """Snapshot in the middle of every cycle: outputs as the last rising edge left them,
         inputs as the next rising edge will take them."""
@@ -354,7 +398,15 @@ class EngineBench:
             if unknown:
                 self.problems.append(f"edge {edge}: {unknown} not 0 or 1 after reset")
                 continue
-            rsp = structs.unpack_response(dut.rsp_o.value) if values["rsp_valid_o"] else None
+            if values["scl_oe_o"] == 0 and self.checker.scl_pulled:
+                self.scl_release_edges.append(edge)
+            self._check_levels(edge)
+            rsp = None
+            if values["rsp_valid_o"]:
+                if not dut.rsp_o.value.is_resolvable:
+                    self.problems.append(f"edge {edge}: rsp_o {dut.rsp_o.value} with rsp_valid_o")
+                    continue
+                rsp = structs.unpack_response(dut.rsp_o.value)
             self.checker.step(edge, values["scl_oe_o"] == 1, values["sda_oe_o"] == 1, rsp)
             if values["req_ready_o"] != last_ready:
                 self.ready_edges.append((edge, values["req_ready_o"]))
@@ -377,13 +429,17 @@ class EngineBench:
                 return target
         return None
 
-    async def present(self, dev_addr, read, addr, nbytes, wdata=(), sensor=None, hold=False):
-        """Present one request from the next falling edge until it is accepted; returns the
-        accepting edge and the sensor index, at the falling edge after that edge. hold: leave
-        req_valid_i high (the caller presents the next request at once)."""
+    async def present(
+        self, dev_addr, read, addr, nbytes, wdata=(), sensor=None, hold=False, now=False
+    ):
+        """Present one request from the next falling edge (now: from this one) until it is
+        accepted; returns the accepting edge and the sensor index, at the falling edge after
+        that edge. hold: leave req_valid_i high; the caller presents the next request at
+        once, with now=True, so the engine never sees the accepted one again."""
         dut = self.dut
-        sensor = self.rng.randrange(8) if sensor is None else sensor
-        await FallingEdge(dut.clk_i)
+        sensor = self.rng.randrange(NUM_SENSORS) if sensor is None else sensor
+        if not now:
+            await FallingEdge(dut.clk_i)
         dut.req_i.value = structs.pack_request(sensor, dev_addr, read, addr, nbytes, wdata)
         dut.req_valid_i.value = 1
         while True:
@@ -406,9 +462,10 @@ class EngineBench:
             await RisingEdge(self.dut.clk_i)
         raise AssertionError(f"{self.name}: no response within {max_cycles} cycles")
 
-    def expected(self, dev_addr, read, addr, nbytes, wdata):
+    def expected(self, dev_addr, read, addr, nbytes, wdata, apply=True):
         """Response fields and wire frame the specification asks for, from the faults set on
-        the targets and the bench's register model."""
+        the targets and the bench's register model; apply: enter a write's acknowledged
+        bytes into the model."""
         target = self.target_at(dev_addr)
         ack = 0
         rdata = [0] * structs.MAX_BYTES
@@ -439,7 +496,7 @@ class EngineBench:
                     break
                 ack |= 1 << (index + 2)
                 register = (addr + index) % REG_COUNT
-                if register not in READ_ONLY_REGS:
+                if apply and register not in READ_ONLY_REGS:
                     registers[register] = value
             return {"ack": ack, "err": err, "rdata": rdata}, frame, nack_at
         read_acked = not target.nack_read_address
@@ -467,39 +524,72 @@ class EngineBench:
         wdata=None,
         idle_cycles=0,
         check_length=None,
-        expect_err=None,
+        override=None,
+        sensor=None,
+        bus_clears=0,
     ):
-        """One request, its response and every check on it. Returns the response."""
+        """One request, its response and every check on it.
+
+        check_length: compare the accepting-edge-to-response count with section 4.4 (default:
+        in exact mode); "bound": at least that count and at most 16 cycles more per clock
+        (a 300 ns rise is 15 cycles). override: response fields the caller expects instead
+        of the plain transfer's (a bus stuck); the frame and length are then not checked.
+        bus_clears: bus_clear_o pulses expected between the accepting edge and the response.
+        """
         if wdata is None:
             wdata = [self.rng.randrange(256) for _ in range(nbytes)] if not read else []
         for _ in range(idle_cycles):
             await FallingEdge(self.dut.clk_i)
-        expect, frame, nack_at = self.expected(dev_addr, read, addr, nbytes, wdata)
-        if expect_err is not None:
-            expect["err"] = expect_err
+        expect, frame, nack_at = self.expected(
+            dev_addr, read, addr, nbytes, wdata, apply=not override
+        )
+        if override:
+            expect.update(override)
         transfers_before = len(self.monitor.transfers)
         responses_before = len(self.responses)
-        accept_edge, sensor = await self.present(dev_addr, read, addr, nbytes, wdata)
-        limit = 4 * self.timing.read_cycles(structs.MAX_BYTES) + self.timing.stretch_limit * 2
+        accept_edge, sensor = await self.present(dev_addr, read, addr, nbytes, wdata, sensor)
+        limit = 4 * self.timing.read_cycles(structs.MAX_BYTES) + self.timing.stretch_limit * 3
         response_edge, rsp = await self.wait_response(responses_before, limit)
+        if rsp["err"] == structs.ERR_BUS_STUCK:
+            for target in self.targets:
+                target.close_record()
         await self.settle()
         self.check_response(rsp, sensor, read, expect)
-        if expect["err"] != structs.ERR_BUS_STUCK:
+        pulses = [e for e in self.bus_clear_edges if accept_edge <= e <= response_edge]
+        assert len(pulses) == bus_clears, (
+            f"{len(pulses)} bus_clear_o pulse(s) during the request, expected {bus_clears}"
+        )
+        if not override:
             self.check_frame(transfers_before, frame)
-        exact = self.exact if check_length is None else check_length
-        if exact and expect["err"] != structs.ERR_BUS_STUCK:
-            cycles = (
-                self.timing.read_cycles(nbytes, nack_at)
-                if read
-                else self.timing.write_cycles(nbytes, nack_at)
+        plain = not override and not bus_clears
+        mode = (self.exact if check_length is None else check_length) if plain else False
+        cycles = (
+            self.timing.read_cycles(nbytes, nack_at)
+            if read
+            else self.timing.write_cycles(nbytes, nack_at)
+        )
+        measured = response_edge - accept_edge
+        what = self.describe(dev_addr, read, addr, nbytes)
+        if mode == "bound":
+            clocks = (cycles - self.timing.high) // self.timing.period + 1
+            assert cycles <= measured <= cycles + 16 * clocks, (
+                f"{what}: {measured} cycles from the accepting edge to the response; section "
+                f"4.4 gives {cycles} with lines that follow the pad, and a 300 ns rise adds at "
+                f"most 16 per clock"
             )
-            measured = response_edge - accept_edge
+        elif mode:
             assert measured == cycles, (
-                f"{self.describe(dev_addr, read, addr, nbytes)}: {measured} cycles from the "
-                f"accepting edge to the response, the specification's section 4.4 gives {cycles}"
+                f"{what}: {measured} cycles from the accepting edge to the response, the "
+                f"specification's section 4.4 gives {cycles}"
             )
         self.check_running()
-        return {"rsp": rsp, "accept_edge": accept_edge, "response_edge": response_edge}
+        return {
+            "rsp": rsp,
+            "accept_edge": accept_edge,
+            "response_edge": response_edge,
+            "cycles": measured,
+            "nominal": cycles,
+        }
 
     async def settle(self):
         """Let the STOP reach the wire and the targets see it."""
@@ -511,16 +601,24 @@ class EngineBench:
         return f"{kind} of {nbytes} byte(s) at 0x{addr:02X}, device 0x{dev_addr:02X}"
 
     def check_response(self, rsp, sensor, read, expect):
+        """expect: err, ack and rdata (every byte), or rdata_known {index: value} for the
+        bytes that must have a value (a transfer cut by a bus stuck)."""
         assert rsp["sensor"] == sensor, f"response sensor {rsp['sensor']}, request {sensor}"
         assert rsp["read"] == int(read), f"response read {rsp['read']}, request {int(read)}"
         assert rsp["err"] == expect["err"], (
-            f"response err {structs.ERR_NAMES[rsp['err']]}, expected {structs.ERR_NAMES[expect['err']]}"
+            f"response err {structs.ERR_NAMES[rsp['err']]}, expected "
+            f"{structs.ERR_NAMES[expect['err']]}"
         )
-        assert rsp["ack"] == expect["ack"], f"response ack {rsp['ack']:08b}, expected {expect['ack']:08b}"
-        if expect["err"] != structs.ERR_BUS_STUCK:
-            assert rsp["rdata"] == expect["rdata"], (
-                f"response rdata {[hex(v) for v in rsp['rdata']]}, expected "
-                f"{[hex(v) for v in expect['rdata']]}"
+        assert rsp["ack"] == expect["ack"], (
+            f"response ack {rsp['ack']:08b}, expected {expect['ack']:08b}"
+        )
+        known = expect.get("rdata_known")
+        if known is None:
+            known = dict(enumerate(expect["rdata"]))
+        for index, value in known.items():
+            assert rsp["rdata"][index] == value, (
+                f"response rdata {[hex(v) for v in rsp['rdata']]}: byte {index} is not "
+                f"0x{value:02X}"
             )
 
     def check_frame(self, transfers_before, frame):
@@ -547,11 +645,20 @@ class EngineBench:
         await Timer(5 * self.timing.period * CLK_NS, unit="ns")
         self.check_running()
         assert self.issued > 0, f"{self.name}: no request was issued"
-        # The targets' register files equal the bench's model.
+        # Exactly one response per accepted request, none for those cut by reset.
+        assert len(self.responses) + self.cut_requests == len(self.accepts), (
+            f"{len(self.accepts)} requests accepted, {self.cut_requests} cut by reset, "
+            f"{len(self.responses)} responses"
+        )
+        # The targets' register files equal the bench's model (INT_SOURCE aside: the model
+        # does not follow DATA_READY, which a cut read leaves set).
         for target in self.targets:
-            assert target.regs == self.model[target.address], (
-                f"target 0x{target.address:02X} registers differ from the model"
-            )
+            differ = [
+                f"0x{register:02X}: target 0x{value:02X}, model 0x{model:02X}"
+                for register, (value, model) in enumerate(zip(target.regs, self.model[target.address]))
+                if value != model and register != REG_INT_SOURCE
+            ]
+            assert not differ, f"target 0x{target.address:02X} registers differ: {differ}"
 
     # ------------------------------------------------------------------------------------------
     # Reset
@@ -562,7 +669,10 @@ class EngineBench:
         dut = self.dut
         dut.rst_ni.value = 0
         self.in_reset = True
+        self.cut_requests = len(self.accepts) - len(self.responses)
         self.monitor.reset_asserted()
+        for target in self.targets:
+            target.close_record()
         await ReadOnly()
         self._check_released(f"{self.name}: in the step reset fell")
         await Timer(1, unit="ps")

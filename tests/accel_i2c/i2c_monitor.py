@@ -232,9 +232,12 @@ class I2cBusMonitor:
             self._new_segment(time_ps)
         else:
             if self.state == CLEAR:
-                self._violation(time_ps, "bus clear ended by a START instead of a STOP")
-                self.clear["aborted"] = "start"
-                self.clear = None
+                if (time_ps - self.last_scl_rise) / PS_PER_NS > CLEAR_GAP_NS:
+                    self._end_clear(self.last_scl_rise, stopped=False)
+                else:
+                    self._violation(time_ps, "bus clear ended by a START instead of a STOP")
+                    self.clear["aborted"] = "start"
+                    self.clear = None
             self._min(time_ps, "buf_min", self.both_high_since, "t_BUF (both lines high to START)")
             self.current = {
                 "start_ps": time_ps,

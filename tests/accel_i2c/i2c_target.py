@@ -147,6 +147,13 @@ class Adxl345I2cTarget:
         self.regs[REG_INT_SOURCE] |= INT_DATA_READY
         self._set_int(1)
 
+    def close_record(self):
+        """The bench's word that the master gave the transfer up (reset, a stuck bus): the
+        next START opens a new record and restarts the clock count. The bus state is kept."""
+        if self.current is not None:
+            self.current["abandoned"] = True
+        self.current = None
+
     def driving_sda_low(self) -> bool:
         return self.bus.sda.pulled_by(self.name)
 
@@ -225,13 +232,19 @@ class Adxl345I2cTarget:
                 self._scl_fall(time_ps)
 
     def _start(self):
-        self._end_transfer(repeated=True)
+        repeated = self.current is not None
+        self._end_transfer(repeated=repeated)
+        # A START resets the interface: whatever the target was about to send is dropped (a
+        # drive that lands after SCL rose again, when a reset cut the clock short, makes one).
+        self._release_now()
         self.phase = ADDRESS
         self.bits = 0
         self.shift = 0
-        self.falls = 0
-        self.current = {"segments": [], "stopped": False}
-        self.transfers.append(self.current)
+        if not repeated:
+            # Clocks are counted from the START; a repeated START goes on counting.
+            self.falls = 0
+            self.current = {"segments": [], "stopped": False}
+            self.transfers.append(self.current)
 
     def _stop(self):
         self._end_transfer(repeated=False)
