@@ -1,13 +1,6 @@
-"""Open-drain SCL and SDA of the I2C bench: wired AND of the master's pull-downs and the targets'.
-
-Each line is high unless the master's `*_oe_o` or some target pulls it low. A change of the
-resolved level reaches the pin (`i2c_scl_i` / `i2c_sda_i`, the "wire" every target and the
-monitor see) after a delay, never on a rising edge of the clock: a seeded random delay inside
-the rise time for every rise, and for falls the line's own fall delay (drawn once per line
-inside the fall time, since a driven fall does not vary from edge to edge) with under 1 ns
-of jitter. A change reversed before it lands never reaches the wire: the line did not cross
-its threshold. Each wire change carries its cause: the master, or the target that changed
-the line.
+"""Open-drain SCL and SDA of the I2C bench: wired AND of the master's pull-downs and the targets',
+driven onto `i2c_scl_i` / `i2c_sda_i` after a delay inside the rise or fall time, never on a
+rising clock edge. Every target and the monitor see these pin ("wire") levels.
 """
 
 from __future__ import annotations
@@ -37,7 +30,15 @@ def read_bit(handle):
 
 
 class OpenDrainLine:
-    """One open-drain line: its pull-downs, its resolved level and the pin (wire) level."""
+    """One open-drain line: its pull-downs, its resolved level and the pin (wire) level.
+
+    The line is high unless the master or some target pulls it low. A rise reaches the pin
+    after a seeded random delay inside the rise time; a fall after the line's own delay
+    (drawn once inside the fall time, since a driven fall does not vary from edge to edge)
+    with under 1 ns of jitter. A change reversed before it lands never reaches the pin: the
+    line did not cross its threshold. Each pin change carries its cause (the master, or the
+    target that changed the line).
+    """
 
     def __init__(self, name, pin, rng, clock_phase_ps, rise_ps, fall_ps):
         self.name = name

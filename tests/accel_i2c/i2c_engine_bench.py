@@ -1,8 +1,6 @@
-"""Bench of the I2C bit engine (tb_i2c_engine): bus, ADXL345 targets, monitor, expectations.
-
-Expected values come from doc/accel_i2c.rst (sections 4.1 to 4.8) and from the bench's own
-register model of each target: the bytes on the wire, the response fields, the transfer
-lengths of section 4.4 and, with lines that follow the pad within the cycle, the edge-exact
+"""Bench of the I2C bit engine (tb_i2c_engine): bus, two ADXL345 targets, monitor, edge checker.
+Expected values come from doc/accel_i2c.rst (sections 4.1 to 4.8) and the bench's own register
+model: the bytes on the wire, the response fields, the lengths of section 4.4 and the edge-exact
 bit timing of sections 4.2, 4.3 and 4.5 on the engine's output enables.
 """
 
@@ -22,7 +20,6 @@ from i2c_monitor import I2cBusMonitor
 from i2c_target import (
     ADDR_ALT_HIGH,
     ADDR_ALT_LOW,
-    DATA_REGS,
     READ_ONLY_REGS,
     REG_COUNT,
     REG_INT_SOURCE,
@@ -49,7 +46,7 @@ def config_from_plusargs():
         high = int(args["scl_high"])
         limit = int(args["stretch_limit"])
     except KeyError as error:
-        raise RuntimeError(f"plusarg {error} missing: the build's configuration is unknown") from error
+        raise RuntimeError(f"plusarg {error} missing: the build's timing is unknown") from error
     return {"low": low, "high": high, "stretch_limit": limit}
 
 
@@ -156,7 +153,8 @@ class EdgeChecker:
                 self._scl_pull(edge)
             else:
                 if self.last_pull is not None and edge - self.last_pull != timing.low:
-                    self._bad(edge, f"SCL low phase {edge - self.last_pull} cycles, not L = {timing.low}")
+                    low = edge - self.last_pull
+                    self._bad(edge, f"SCL low phase {low} cycles, not L = {timing.low}")
                 self.last_release = edge
         self.scl_pulled, self.sda_pulled = scl_oe, sda_oe
         if rsp is not None:
@@ -197,7 +195,8 @@ class EdgeChecker:
             if self.last_pull is None or edge - self.last_pull != timing.quarter:
                 self._bad(
                     edge,
-                    f"SDA enable changed {None if self.last_pull is None else edge - self.last_pull}"
+                    f"SDA enable changed "
+                    f"{None if self.last_pull is None else edge - self.last_pull}"
                     f" edges after the SCL pull, not Q = {timing.quarter}",
                 )
             return
@@ -250,8 +249,12 @@ class EngineBench:
             fall_ns=100 if fall_ns is None else fall_ns,
         )
         self.targets = [
-            Adxl345I2cTarget(self.bus, ADDR_ALT_LOW, "adxl_0x53", seed=self.rng.randrange(1 << 30)),
-            Adxl345I2cTarget(self.bus, ADDR_ALT_HIGH, "adxl_0x1d", seed=self.rng.randrange(1 << 30)),
+            Adxl345I2cTarget(
+                self.bus, ADDR_ALT_LOW, "adxl_0x53", seed=self.rng.randrange(1 << 30)
+            ),
+            Adxl345I2cTarget(
+                self.bus, ADDR_ALT_HIGH, "adxl_0x1d", seed=self.rng.randrange(1 << 30)
+            ),
         ]
         self.model = {target.address: power_on_registers() for target in self.targets}
         self.monitor = I2cBusMonitor(self.bus, dut.rst_ni, name=f"{name}: monitor")
@@ -358,8 +361,8 @@ class EngineBench:
         None in between."""
         low = self.timing.low
         recent = [
-            self.pin_at_edge("scl", e) and self.pin_at_edge("sda", e)
-            for e in range(edge - low - 4, edge)
+            self.pin_at_edge("scl", earlier) and self.pin_at_edge("sda", earlier)
+            for earlier in range(edge - low - 4, edge)
         ]
         if all(recent):
             return True
@@ -555,7 +558,9 @@ class EngineBench:
                 target.close_record()
         await self.settle()
         self.check_response(rsp, sensor, read, expect)
-        pulses = [e for e in self.bus_clear_edges if accept_edge <= e <= response_edge]
+        pulses = [
+            pulse for pulse in self.bus_clear_edges if accept_edge <= pulse <= response_edge
+        ]
         assert len(pulses) == bus_clears, (
             f"{len(pulses)} bus_clear_o pulse(s) during the request, expected {bus_clears}"
         )
@@ -617,12 +622,16 @@ class EngineBench:
             known = dict(enumerate(expect["rdata"]))
         for index, value in known.items():
             assert rsp["rdata"][index] == value, (
-                f"response rdata {[hex(v) for v in rsp['rdata']]}: byte {index} is not "
+                f"response rdata {[hex(byte) for byte in rsp['rdata']]}: byte {index} is not "
                 f"0x{value:02X}"
             )
 
     def check_frame(self, transfers_before, frame):
-        transfers = [t for t in self.monitor.transfers[transfers_before:] if not t["aborted"]]
+        transfers = [
+            transfer
+            for transfer in self.monitor.transfers[transfers_before:]
+            if not transfer["aborted"]
+        ]
         assert len(transfers) == 1, (
             f"monitor decoded {len(transfers)} transfers for one request: {transfers}"
         )
@@ -655,7 +664,9 @@ class EngineBench:
         for target in self.targets:
             differ = [
                 f"0x{register:02X}: target 0x{value:02X}, model 0x{model:02X}"
-                for register, (value, model) in enumerate(zip(target.regs, self.model[target.address]))
+                for register, (value, model) in enumerate(
+                    zip(target.regs, self.model[target.address])
+                )
                 if value != model and register != REG_INT_SOURCE
             ]
             assert not differ, f"target 0x{target.address:02X} registers differ: {differ}"
@@ -706,13 +717,3 @@ def random_wdata(rng, nbytes):
 def rw_address(rng, nbytes):
     return rng.randint(RW_SPAN[0], RW_SPAN[1] + 1 - nbytes)
 
-
-__all__ = [
-    "ABSENT_ADDR",
-    "ADDR_ALT_HIGH",
-    "ADDR_ALT_LOW",
-    "DATA_REGS",
-    "EngineBench",
-    "Timing",
-    "watchdog",
-]

@@ -1,15 +1,6 @@
-"""I2C bus monitor: Fast-mode timing, START/STOP legality and a decode of every transfer.
-
-Works on the wire levels of the bench's bus (i2c_bus.I2cBus), with the figures of the
-I2C-bus specification's Fast-mode table (characteristics of the SDA and SCL bus lines):
-f_SCL <= 400 kHz, t_LOW >= 1.3 us, t_HIGH >= 0.6 us, t_HD;STA >= 0.6 us, t_SU;STA >= 0.6 us,
-t_SU;DAT >= 100 ns, t_HD;DAT 0 .. 0.9 us, t_SU;STO >= 0.6 us, t_BUF >= 1.3 us. An SDA change
-while SCL is high is a START or a STOP; a START inside a transfer (repeated START) and a
-STOP must fall on a byte boundary, after the ninth clock. SCL clocks outside a transfer are
-a bus clear: at most nine, ended by a STOP. START and STOP are the master's: an SDA change
-with SCL high that a target caused (a line held or let go) is none. A reset of the master,
-or a transfer the test declares abandonable (a bus held stuck), suspends the checks until
-the next START.
+"""I2C bus monitor: the Fast-mode timing table, START/STOP legality and a decode of every
+transfer, on the bench's pin levels (I2C-bus specification, Fast-mode characteristics of the
+SDA and SCL bus lines).
 """
 
 from __future__ import annotations
@@ -43,6 +34,16 @@ SUSPENDED = "suspended"
 
 
 class I2cBusMonitor:
+    """Checks every transfer against the Fast-mode figures: f_SCL <= 400 kHz, t_LOW >= 1.3 us,
+    t_HIGH >= 0.6 us, t_HD;STA >= 0.6 us, t_SU;STA >= 0.6 us, t_SU;DAT >= 100 ns, t_HD;DAT
+    0 .. 0.9 us, t_SU;STO >= 0.6 us, t_BUF >= 1.3 us. An SDA change while SCL is high is a
+    START or a STOP; a repeated START and a STOP come only after a ninth clock. SCL clocks
+    outside a transfer are a bus clear: at most nine, ended by a STOP. START and STOP are the
+    master's: an SDA change with SCL high that a target caused (a line held or let go) is
+    none. A reset of the master, or a transfer the test declares abandonable (a bus held
+    stuck), suspends the checks until the next START. check() fails on any violation.
+    """
+
     def __init__(self, bus, rst_n=None, name="i2c monitor", limits=None):
         self.bus = bus
         self.rst_n = rst_n
@@ -141,7 +142,8 @@ class I2cBusMonitor:
                     # A target taking or letting go of SDA while SCL is high (a stuck line, a
                     # target freed): no condition of the master's.
                     if self.state == TRANSFER:
-                        self._violation(time_ps, f"{self.bus.sda.wire_cause} changed SDA while SCL was high")
+                        cause = self.bus.sda.wire_cause
+                        self._violation(time_ps, f"{cause} changed SDA while SCL was high")
                 elif level:
                     self._stop(time_ps)
                 else:
@@ -191,7 +193,10 @@ class I2cBusMonitor:
             # Every rise is counted; the STOP's own clock is taken off when the STOP comes.
             self.clear["rises"] += 1
             if self.clear["rises"] > BUS_CLEAR_CLOCKS_MAX + 1:
-                self._violation(time_ps, f"bus clear: SCL rise {self.clear['rises']}, more than nine clocks and a STOP")
+                self._violation(
+                    time_ps,
+                    f"bus clear: SCL rise {self.clear['rises']}, more than nine clocks and a STOP",
+                )
         elif self.state == TRANSFER:
             self._sample_bit(self.sda)
 

@@ -80,7 +80,7 @@ def decode_transfers(vcd_path):
     shown = _run_sigrok(["-I", "vcd", "-i", str(vcd_path), "--show"])
     channels = set(re.findall(r"^- (\w+): logic$", shown, flags=re.MULTILINE))
     if {"scl", "sda"} - channels:
-        raise RuntimeError(f"sigrok-cli finds no scl/sda channels in {vcd_path}: {sorted(channels)}")
+        raise RuntimeError(f"sigrok-cli finds no scl/sda channels in {vcd_path}: {channels}")
     stdout = _run_sigrok(
         ["-I", "vcd", "-i", str(vcd_path), "-P", "i2c:scl=scl:sda=sda", "-A", "i2c=addr-data"]
     )

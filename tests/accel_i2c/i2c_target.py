@@ -1,12 +1,6 @@
-"""ADXL345 I2C target model on the bench's open-drain bus, with fault injection.
-
-Written from the ADXL345 data sheet (I2C section: 7-bit address 0x53 with ALT ADDRESS low or
-0x1D with it high, single- and multiple-byte write and read, the register pointer that
-increments after each byte of a multiple-byte access; I2C timing table, Table 12: a
-transmitter changes SDA at least 300 ns after SCL falls and within t_HD;DAT of 0.9 us;
-register map) and the I2C-bus specification (START, repeated START, STOP, ACK in the ninth
-clock). The target reacts only to the wire levels: it samples SDA at each rising SCL and
-changes its own SDA pull-down a hold time after each falling SCL.
+"""ADXL345 I2C target model on the bench's open-drain bus, with fault injection. Written from
+the ADXL345 data sheet (I2C section, I2C timing table, register map) and the I2C-bus
+specification (START, repeated START, STOP, ACK in the ninth clock).
 """
 
 from __future__ import annotations
@@ -39,8 +33,8 @@ INT_DATA_READY = 0x80
 READ_ONLY_REGS = frozenset([REG_DEVID, REG_INT_SOURCE, REG_FIFO_STATUS] + list(range(0x32, 0x38)))
 DATA_REGS = frozenset(range(REG_DATAX0, REG_DATAZ1 + 1))
 
-# ADXL345 data sheet, Table 12, note 4: at least 300 ns of output hold after SCL falls; the
-# upper end stays under t_HD;DAT 0.9 us with a 300 ns rise time of the line added.
+# ADXL345 data sheet, I2C timing table, note on a transmitter's output hold: at least 300 ns
+# after SCL falls; the upper end stays under t_HD;DAT 0.9 us with a 300 ns rise time added.
 HOLD_NS = (300, 500)
 STRETCH_PULL_NS = (5, 100)  # a stretching target pulls SCL soon after it falls
 
@@ -63,7 +57,12 @@ def power_on_registers():
 
 
 class Adxl345I2cTarget:
-    """One ADXL345 on the bus.
+    """One ADXL345 on the bus: 7-bit address 0x53 (ALT ADDRESS low) or 0x1D (high), single- and
+    multiple-byte writes and reads, the register pointer stepping after each byte of a
+    multiple-byte access, DATA_READY on INT until the burst has read the data registers. It
+    reacts only to the pin levels: it samples SDA at each rising SCL and changes its own
+    pull-down a hold time after each falling SCL (at least 300 ns, the I2C timing
+    table's note on a transmitter's output hold).
 
     Faults (attributes, changeable at any time):
       nack_address        do not acknowledge the device address (either direction)

@@ -1,10 +1,6 @@
-"""Checks of the I2C bench itself, on a pins-only top driven by a Python master.
-
-The Python master clocks the bus with the Fast-mode timing of the specification's section
-4.2 (or with one figure broken on purpose). With correct timing the ADXL345 target models
-must answer as the data sheet describes, the monitor must report nothing and sigrok-cli
-must decode the same bytes; with each broken figure the monitor must report that figure.
-A monitor that cannot fail would pass any engine.
+"""Checks of the I2C bench itself on a pins-only top driven by a Python master: with correct
+Fast-mode timing the target models answer, the monitor reports nothing and sigrok-cli decodes
+the same bytes; with each figure broken on purpose the monitor reports that figure.
 """
 
 from __future__ import annotations
@@ -28,6 +24,7 @@ REPO = HERE.parents[1]
 CLOCK_PHASE_PS = 1000
 
 GOOD = {"low": 75, "high": 50, "quarter": 18}
+FRAME_KEYS = ("address", "read", "address_ack", "bytes")
 
 
 class PinMaster:
@@ -151,8 +148,12 @@ class PinBench:
         self.rng = random.Random(f"{cocotb.RANDOM_SEED}:{name}")
         self.bus = I2cBus(dut, self.rng, CLOCK_PHASE_PS, rise_ns=rise_ns, fall_ns=fall_ns)
         self.targets = [
-            Adxl345I2cTarget(self.bus, ADDR_ALT_LOW, "adxl_0x53", seed=self.rng.randrange(1 << 30)),
-            Adxl345I2cTarget(self.bus, ADDR_ALT_HIGH, "adxl_0x1d", seed=self.rng.randrange(1 << 30)),
+            Adxl345I2cTarget(
+                self.bus, ADDR_ALT_LOW, "adxl_0x53", seed=self.rng.randrange(1 << 30)
+            ),
+            Adxl345I2cTarget(
+                self.bus, ADDR_ALT_HIGH, "adxl_0x1d", seed=self.rng.randrange(1 << 30)
+            ),
         ]
         self.monitor = I2cBusMonitor(self.bus, name=f"{name}: monitor")
         timing = dict(GOOD if timing is None else timing)
@@ -206,15 +207,16 @@ async def clean_transfers_pass(dut):
         assert bench.monitor.measured["low_min"] >= 1300
         decoded = decode_transfers(trace)
         monitor_frames = [
-            [{k: s[k] for k in ("address", "read", "address_ack", "bytes")} for s in t["segments"]]
-            for t in bench.monitor.transfers
+            [{key: seg[key] for key in FRAME_KEYS} for seg in transfer["segments"]]
+            for transfer in bench.monitor.transfers
         ]
-        assert [t["segments"] for t in decoded] == monitor_frames, (
+        assert [transfer["segments"] for transfer in decoded] == monitor_frames, (
             f"sigrok-cli {decoded}\nmonitor {monitor_frames}"
         )
         assert writes_of(decoded) == sent, f"sigrok-cli writes {writes_of(decoded)}, sent {sent}"
         for target in bench.targets:
-            assert target.writes == [(r, v) for d, r, v in sent if d == target.address]
+            mine = [(register, value) for dev, register, value in sent if dev == target.address]
+            assert target.writes == mine
         # Leave the bus idle for the next bench on the same pins.
         await master.cycles(200)
         bench.bus.stop()
@@ -364,7 +366,7 @@ async def target_faults(dut):
     assert samples == [0, 0, 1, 1], f"SDA samples during the clear: {samples}"
     await master.cycles(200)
     bench.monitor.check()
-    assert [c["clocks"] for c in bench.monitor.bus_clears] == [4], bench.monitor.bus_clears
+    assert [clear["clocks"] for clear in bench.monitor.bus_clears] == [4], bench.monitor.bus_clears
 
 
 def test_i2c_bench_checks():

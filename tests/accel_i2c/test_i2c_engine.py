@@ -1,11 +1,7 @@
-"""Unit tests of the I2C bit engine (ivory_i2c_engine through tb_i2c_engine) on a bus with two
-ADXL345 target models at 0x53 and 0x1D.
-
-Expected values come from the specification doc/accel_i2c.rst (sections 4 and 5) and the
-bench's register model; every transfer is also checked by the bus monitor (Fast-mode table,
-START/STOP legality) and by the bench's edge checker (the bit timing of sections 4.2 and
-4.3 on the engine's output enables). Builds: the default configuration, and one with other
-SCL phases and a short STRETCH_LIMIT.
+"""Unit tests of the I2C bit engine (tb_i2c_engine) with ADXL345 target models at 0x53 and 0x1D.
+Expected values: doc/accel_i2c.rst sections 4 and 5 and the bench's register model; the bus
+monitor and the edge checker watch every transfer. This file builds the default configuration
+for the transfer tests; test_i2c_engine_faults.py and test_i2c_engine_timing.py run the rest.
 """
 
 from __future__ import annotations
@@ -13,8 +9,7 @@ from __future__ import annotations
 from pathlib import Path
 
 import cocotb
-import pytest
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import i2c_structs as structs
 import simrun
@@ -37,6 +32,7 @@ REPO = HERE.parents[1]
 FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
 WRAPPER = HERE / "wrappers" / "tb_i2c_engine.sv"
 ADDRESSES = (ADDR_ALT_LOW, ADDR_ALT_HIGH)
+FRAME_KEYS = ("address", "read", "address_ack", "bytes")
 MAX_BYTES = structs.MAX_BYTES
 
 # Default init table for I2C (specification, section 7): register, value.
@@ -346,7 +342,9 @@ async def stretch_past_limit(dut):
         target.release_scl()
         await Timer(timing.period * CLK_NS, unit="ns")
         clears = 1 if target.driving_sda_low() else 0
-        await bench.transfer(target.address, True, addr, nbytes, check_length=False, bus_clears=clears)
+        await bench.transfer(
+            target.address, True, addr, nbytes, check_length=False, bus_clears=clears
+        )
     await bench.finish()
 
 
@@ -368,7 +366,7 @@ async def scl_held_low_at_idle(dut):
         timing.stretch_limit - STUCK_SLACK_CYCLES
         <= waited
         <= timing.stretch_limit + 2 * timing.low + STUCK_SLACK_CYCLES
-    ), f"BUS_STUCK {waited} cycles after the accepting edge; STRETCH_LIMIT is {timing.stretch_limit}"
+    ), f"BUS_STUCK {waited} cycles after the accepting edge, STRETCH_LIMIT {timing.stretch_limit}"
     cocotb.log.info(f"SCL held at idle: BUS_STUCK {waited} cycles after the accepting edge")
     assert len(bench.scl_release_edges) == pulls, "the engine clocked a held bus"
     assert not bench.checker.violations
@@ -398,7 +396,7 @@ async def bus_clear_frees_after_k_clocks(dut):
         nbytes = bench.rng.randint(1, MAX_BYTES)
         await bench.transfer(dev, bench.rng.random() < 0.5, 0x1E, nbytes, bus_clears=1)
         new = bench.monitor.bus_clears[clears:]
-        assert [(c["clocks"], c["stopped"]) for c in new] == [(clocks, True)], (
+        assert [(clear["clocks"], clear["stopped"]) for clear in new] == [(clocks, True)], (
             f"bus clear(s) {new}; expected one of {clocks} clocks ended by a STOP"
         )
     await bench.finish()
@@ -419,7 +417,7 @@ async def bus_clear_never_frees(dut):
     assert read_bit(dut.scl_oe_o) == 0 and read_bit(dut.sda_oe_o) == 0
     await Timer(10 * bench.timing.period * CLK_NS, unit="ns")
     new = bench.monitor.bus_clears[clears:]
-    assert [(c["rises"], c["stopped"]) for c in new] == [(9, False)], (
+    assert [(clear["rises"], clear["stopped"]) for clear in new] == [(9, False)], (
         f"bus clear(s) {new}; expected one of nine clocks and no STOP"
     )
     holder.set_sda_stuck(False)
@@ -464,7 +462,8 @@ async def cut_read(bench, target, nbytes, byte_index, bit_index):
     ):
         await FallingEdge(dut.clk_i)
     # Inside the bit: after the target's hold time, before the next fall.
-    await Timer(bench.rng.randint(600_000, bench.timing.period * CLK_NS * 1000 - 100_000), unit="ps")
+    bit_ps = bench.timing.period * CLK_NS * 1000
+    await Timer(bench.rng.randint(600_000, bit_ps - 100_000), unit="ps")
     await bench.reset_now()
 
 
@@ -490,7 +489,7 @@ async def reset_cut_read_target_holds_sda(dut):
             f"a request could be accepted {ready + 1 - release} cycles after reset"
         )
         new = bench.monitor.bus_clears[clears:]
-        assert [(c["clocks"], c["stopped"]) for c in new] == [(8 - bit_index, True)], (
+        assert [(clear["clocks"], clear["stopped"]) for clear in new] == [(8 - bit_index, True)], (
             f"bus clear(s) {new}; expected one of {8 - bit_index} clocks ended by a STOP"
         )
         assert result["rsp"]["err"] == structs.ERR_NONE
@@ -516,7 +515,7 @@ async def reset_cut_read_one_then_zeros(dut):
     assert rsp["err"] == structs.ERR_NONE, (
         f"first request after reset answered {structs.ERR_NAMES[rsp['err']]}; bus clears "
         f"(SCL rises, ended by a STOP): "
-        f"{[(c['rises'], c['stopped']) for c in bench.monitor.bus_clears]}"
+        f"{[(clear['rises'], clear['stopped']) for clear in bench.monitor.bus_clears]}"
     )
     await bench.finish()
 
@@ -589,12 +588,15 @@ async def reset_at_random_points(dut):
                 f"request {attempt} after reset answered {structs.ERR_NAMES[rsp['err']]}"
             )
         else:
-            clears = [(c["rises"], c["stopped"]) for c in bench.monitor.bus_clears[clears_before:]]
+            clears = [
+                (clear["rises"], clear["stopped"])
+                for clear in bench.monitor.bus_clears[clears_before:]
+            ]
             raise AssertionError(
                 f"the bus did not recover within {RECOVERY_REQUESTS} requests after reset; "
                 f"byte the target was sending: {cut_byte}; bus clears (SCL rises, STOP): "
                 f"{clears}; targets (phase, bits, pulling SDA): "
-                f"{[(t.phase, t.bits, t.driving_sda_low()) for t in bench.targets]}"
+                f"{[(tgt.phase, tgt.bits, tgt.driving_sda_low()) for tgt in bench.targets]}"
             )
         await bench.settle()
         bench.check_running()
@@ -636,11 +638,11 @@ async def sigrok_decodes_writes(dut):
     decoded = decode_transfers(trace)
     assert writes_of(decoded) == sent, f"sigrok-cli decoded {writes_of(decoded)}, sent {sent}"
     monitor_frames = [
-        [{k: s[k] for k in ("address", "read", "address_ack", "bytes")} for s in t["segments"]]
-        for t in bench.monitor.transfers[first:]
+        [{key: seg[key] for key in FRAME_KEYS} for seg in transfer["segments"]]
+        for transfer in bench.monitor.transfers[first:]
     ]
-    assert [t["segments"] for t in decoded] == monitor_frames
-    assert all(t["stopped"] for t in decoded)
+    assert [transfer["segments"] for transfer in decoded] == monitor_frames
+    assert all(transfer["stopped"] for transfer in decoded)
 
 
 # ----------------------------------------------------------------------------------------------
