@@ -194,3 +194,24 @@ formal:
 	@$(call need,sby)
 	$(PYTHON) tests/accel_seq/formal/run_formal.py --jobs $(FORMAL_JOBS) --build $(BUILD)/formal \
 	  $(FORMAL_SBY)
+
+# ---- I2C bit engine test tops (tests/accel_i2c/wrappers/): Verilator and slang lint ----
+# Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.
+I2C_TB_FILELIST := rtl/accel_i2c/accel_i2c.f
+I2C_TB_BUILDS := tb_i2c_engine: \
+  tb_i2c_engine:SCL_LOW_CYCLES=100,SCL_HIGH_CYCLES=40,STRETCH_LIMIT=2000 tb_i2c_pins:
+
+.PHONY: lint-i2c-tb
+
+lint-i2c-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for build in $(I2C_TB_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/accel_i2c/wrappers/$$top.sv; params=$${build#*:}; \
+	  gflags=$$(test -z "$$params" || echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  files="-F $(I2C_TB_FILELIST)"; test "$$top" != tb_i2c_pins || files=""; \
+	  echo "verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags; \
+	  echo "slang -Werror $$files $$wrapper --top $$top $$gflags"; \
+	  slang -Werror $$files $$wrapper --top $$top $$gflags; \
+	done
