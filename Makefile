@@ -41,6 +41,8 @@ lint: lint-verilator lint-slang lint-format lint-verible lint-temp3w lint-temp3w
 
 lint: lint-verilator lint-slang lint-format lint-verible lint-i2c
 
+lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-temp3w lint-temp3w-tb
+
 lint-verilator:
 	@$(call need,verilator)
 	verilator --lint-only -Wall -F $(FILELIST) --top-module $(TOP)
@@ -97,6 +99,8 @@ test:
 elab: elab-temp3w
 
 elab: elab-i2c
+
+elab: elab-i2c elab-temp3w
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
 	@run_elab() { \
@@ -126,6 +130,28 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
+
+
+# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
+I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
+I2C_TOP      := ivory_i2c_engine
+
+.PHONY: lint-i2c elab-i2c
+
+lint-i2c:
+	@$(call need,verilator)
+	@$(call need,slang)
+	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
+	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
+
+elab-i2c:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@log=$(BUILD)/elab/$(I2C_TOP).log; \
+	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
+	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	  || { tail -n 40 $$log; exit 1; }
 
 # DS1626 thermometer controller ivory_temp3w: Verilator and slang lint, Yosys elaboration.
 TEMP3W_FILELIST := rtl/temp3w/temp3w.f
@@ -277,3 +303,24 @@ elab-i2c:
 	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
 	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
 	  || { tail -n 40 $$log; exit 1; }
+
+# ---- I2C bit engine test tops (tests/accel_i2c/wrappers/): Verilator and slang lint ----
+# Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.
+I2C_TB_FILELIST := rtl/accel_i2c/accel_i2c.f
+I2C_TB_BUILDS := tb_i2c_engine: \
+  tb_i2c_engine:SCL_LOW_CYCLES=100,SCL_HIGH_CYCLES=40,STRETCH_LIMIT=2000 tb_i2c_pins:
+
+.PHONY: lint-i2c-tb
+
+lint-i2c-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for build in $(I2C_TB_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/accel_i2c/wrappers/$$top.sv; params=$${build#*:}; \
+	  gflags=$$(test -z "$$params" || echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  files="-F $(I2C_TB_FILELIST)"; test "$$top" != tb_i2c_pins || files=""; \
+	  echo "verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags; \
+	  echo "slang -Werror $$files $$wrapper --top $$top $$gflags"; \
+	  slang -Werror $$files $$wrapper --top $$top $$gflags; \
+	done
