@@ -37,11 +37,8 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible lint-temp3w lint-temp3w-tb
-
-lint: lint-verilator lint-slang lint-format lint-verible lint-i2c
-
-lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-temp3w lint-temp3w-tb
+lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-temp3w \
+  lint-temp3w-tb coverage-lint
 
 lint-verilator:
 	@$(call need,verilator)
@@ -96,10 +93,6 @@ test:
 
 # Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
 # an undriven, a multiply driven or an initialised net (flow/accel_seq/elab.tcl).
-elab: elab-temp3w
-
-elab: elab-i2c
-
 elab: elab-i2c elab-temp3w
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
@@ -130,7 +123,6 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
-
 
 # I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
 I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
