@@ -50,7 +50,6 @@ from __future__ import annotations
 from dataclasses import dataclass
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge, Timer
 
 import fault_expect as fe
@@ -821,12 +820,6 @@ def _run(testcase):
     simrun.run("ivory_accel_seq", "test_top_maint_aging", "maint_aging", testcase, testcase=testcase)
 
 
-@pytest.mark.xfail(
-    strict=True,
-    raises=AssertionError,
-    reason="the scheduler's assertion data_before_maint_a (MAINT granted while a DATA request was pending)"
-    " does not allow the aged MAINT grant of section 9 and stops the simulation at the first one",
-)
 def test_saturated_polling():
     _run("saturated_polling")
 
