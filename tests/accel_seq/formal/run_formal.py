@@ -3,7 +3,8 @@
 Each .sby file named on the command line runs as `sby -f FILE -d BUILD/NAME` from the
 repository root (the files' [files] paths are relative to it). A proof passes only when its
 [options] say `mode prove`, sby exits 0, its status file reads PASS and its log ends in
-DONE (PASS); a BMC-only run, UNKNOWN, FAIL, ERROR, a time-out or a missing file fails.
+DONE (PASS) and the model it proved holds at least one assertion; a BMC-only run, UNKNOWN,
+FAIL, ERROR, a time-out, a missing file or a model without assertions fails.
 """
 
 from __future__ import annotations
@@ -21,6 +22,8 @@ from pathlib import Path
 REPO_ROOT = Path(__file__).resolve().parents[3]
 DONE_PASS = re.compile(r"DONE \(PASS, rc=0\)\s*$")
 INDUCTION_STEP = re.compile(r"Trying induction in step (\d+)")
+# An assertion cell of the prepared model sby writes (model/design_prep.il).
+ASSERT_CELL = re.compile(r"^\s*cell \$assert\b", re.MULTILINE)
 
 
 def options_of(sby_file: Path) -> dict[str, str]:
@@ -64,6 +67,12 @@ def engines_of(sby_file: Path) -> str:
     return "; ".join(engines) or "no engine"
 
 
+def assertion_count(work_dir: Path) -> int:
+    """Assertions in the model sby proved; 0 when the prepared model is missing."""
+    model = work_dir / "model" / "design_prep.il"
+    return len(ASSERT_CELL.findall(model.read_text(errors="replace"))) if model.is_file() else 0
+
+
 def run_proof(sby_file: Path, build_root: Path, timeout_s: int) -> tuple[str, bool, float, str]:
     """Run one proof; return its name, whether it passed, its wall time and a detail."""
     name = sby_file.stem
@@ -98,10 +107,11 @@ def run_proof(sby_file: Path, build_root: Path, timeout_s: int) -> tuple[str, bo
     status = status_file.read_text().split()[0] if status_file.is_file() else "no status file"
     lines = log_text.strip().splitlines()
     done_pass = bool(lines) and DONE_PASS.search(lines[-1]) is not None
-    passed = return_code == 0 and status == "PASS" and done_pass
-    detail = engine_detail(log_text, engines_of(sby_file))
+    assertions = assertion_count(work_dir)
+    passed = return_code == 0 and status == "PASS" and done_pass and assertions > 0
+    detail = f"{engine_detail(log_text, engines_of(sby_file))}, {assertions} assertions"
     if not passed:
-        detail = f"sby rc {return_code}, status {status}; log {log_file}"
+        detail = f"sby rc {return_code}, status {status}, {assertions} assertions in the model; log {log_file}"
     return name, passed, elapsed, detail
 
 
