@@ -518,6 +518,8 @@ module ivory_i2c_engine
   assert property (@(posedge clk_i) disable iff (checks_off) lines_idle_state |->
       !scl_oe_o && !sda_oe_o)
   else $error("ivory_i2c_engine: a line is driven while no transfer runs");
+  lines_idle_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) lines_idle_state);
 
   assert property (@(posedge clk_i) checks_off || !lines_idle_state || (!scl_oe_o && !sda_oe_o))
   else $error("ivory_i2c_engine: a line is driven while no transfer runs (formal form)");
@@ -529,6 +531,14 @@ module ivory_i2c_engine
       scl_oe_o
   )) || sda_condition_q)
   else $error("ivory_i2c_engine: SDA changed while SCL was released outside START or STOP");
+  sda_moved_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) !$stable(sda_oe_o));
+  // Each condition the master makes with SCL released: START, Sr or STOP, and a stuck bus let go.
+  sda_condition_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) sda_condition);
+  stretch_given_up_c :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      (state_q == StHighWait) && !scl_sync && (timer_q == StretchLast));
 
   // The two lines never move at the same edge.
   assert property (@(posedge clk_i) disable iff (checks_off) !(!$stable(
@@ -541,35 +551,64 @@ module ivory_i2c_engine
   // One response per request: none without a request in flight, no request taken while one is.
   assert property (@(posedge clk_i) disable iff (checks_off) rsp_valid_o |-> outstanding_q)
   else $error("ivory_i2c_engine: response without a request");
+  response_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) rsp_valid_o);
+  // Every response code.
+  response_ok_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) rsp_valid_o && rsp_o.err == I2cErrNone);
+  response_addr_nack_c :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      rsp_valid_o && rsp_o.err == I2cErrAddrNack);
+  response_data_nack_c :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      rsp_valid_o && rsp_o.err == I2cErrDataNack);
+  response_bus_stuck_c :
+  cover property (@(posedge clk_i) disable iff (checks_off)
+      rsp_valid_o && rsp_o.err == I2cErrBusStuck);
 
   assert property (@(posedge clk_i) checks_off || !rsp_valid_o || outstanding_q)
   else $error("ivory_i2c_engine: response without a request (formal form)");
 
   assert property (@(posedge clk_i) disable iff (checks_off) accept |-> !outstanding_q)
   else $error("ivory_i2c_engine: request taken while another is in flight");
+  accept_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) accept);
 
   assert property (@(posedge clk_i) disable iff (checks_off) req_ready_o |-> !outstanding_q)
   else $error("ivory_i2c_engine: ready while a request is in flight");
+  ready_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) req_ready_o);
 
   // A transfer in flight keeps the engine out of idle until its response.
   assert property (@(posedge clk_i) disable iff (checks_off) outstanding_q && !rsp_valid_o |->
       !req_ready_o)
   else $error("ivory_i2c_engine: request in flight but engine idle without a response");
+  in_flight_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) outstanding_q && !rsp_valid_o);
 
   // SCL low phase: L cycles of the master's own count; released phase at least Hc cycles.
   assert property (@(posedge clk_i) disable iff (checks_off) $rose(
       scl_oe_o
   ) |-> scl_oe_o [* LowCycles] ##1 !scl_oe_o)
   else $error("ivory_i2c_engine: SCL low phase is not L cycles");
+  scl_pulled_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) $rose(scl_oe_o));
 
   assert property (@(posedge clk_i) disable iff (checks_off) $fell(
       scl_oe_o
   ) |-> !scl_oe_o [* HighCycles])
   else $error("ivory_i2c_engine: SCL released for fewer than Hc cycles");
+  scl_released_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) $fell(scl_oe_o));
 
   // A START from idle only on a free bus (t_BUF).
   assert property (@(posedge clk_i) disable iff (checks_off) accept && !bus_free |=> !sda_oe_o)
   else $error("ivory_i2c_engine: START on a bus that was not free");
+  accept_bus_busy_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) accept && !bus_free);
+  // A bus clear starts.
+  bus_clear_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) bus_clear_o);
 
   // Requester errors: an accepted request names a slot on the bus and 1..MaxBurstBytes bytes,
   // and a waiting request is held.
@@ -586,11 +625,15 @@ module ivory_i2c_engine
       req_i
   ))
   else $error("ivory_i2c_engine: request withdrawn or changed before it was accepted");
+  request_waits_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) req_valid_i && !req_ready_o);
 
   // The response names the request it answers.
   assert property (@(posedge clk_i) disable iff (checks_off) rsp_valid_o |->
       rsp_o.sensor == req_q.sensor && rsp_o.read == req_q.cmd.read)
   else $error("ivory_i2c_engine: response does not match its request");
+  // The antecedents of the range check and of the response match are covered by accept_c and
+  // response_c above.
   // verilator lint_on SYNCASYNCNET
 `endif
 
