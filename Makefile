@@ -275,27 +275,6 @@ mutants:
 	@$(call need,verilator)
 	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
-# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
-I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
-I2C_TOP      := ivory_i2c_engine
-
-.PHONY: lint-i2c elab-i2c
-
-lint-i2c:
-	@$(call need,verilator)
-	@$(call need,slang)
-	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
-	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
-
-elab-i2c:
-	@$(call need,yosys)
-	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/$(I2C_TOP).log; \
-	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
-	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
-	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
-	  || { tail -n 40 $$log; exit 1; }
-
 # ---- I2C bit engine test tops (tests/accel_i2c/wrappers/): Verilator and slang lint ----
 # Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.
 I2C_TB_FILELIST := rtl/accel_i2c/accel_i2c.f
