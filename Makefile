@@ -316,3 +316,25 @@ lint-i2c-tb:
 	  echo "slang -Werror $$files $$wrapper --top $$top $$gflags"; \
 	  slang -Werror $$files $$wrapper --top $$top $$gflags; \
 	done
+
+# ---- Register block in the I2C map (ivory_csr with I2C_REGS): Verilator and slang lint of its
+# test top tests/accel_i2c/wrappers/tb_i2c_csr.sv, as top:PARAM=VALUE,... (top: alone for its
+# defaults). lint-i2c runs it.
+I2C_CSR_SOURCES := rtl/accel_seq/ivory_accel_pkg.sv rtl/accel_i2c/ivory_accel_i2c_pkg.sv \
+  rtl/accel_seq/ivory_csr.sv
+I2C_CSR_BUILDS := tb_i2c_csr: tb_i2c_csr:NUM_SENSORS=1 tb_i2c_csr:NUM_SENSORS=8
+
+.PHONY: lint-i2c-csr
+lint-i2c: lint-i2c-csr
+
+lint-i2c-csr:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for build in $(I2C_CSR_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/accel_i2c/wrappers/$$top.sv; params=$${build#*:}; \
+	  gflags=$$(test -z "$$params" || echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall $(I2C_CSR_SOURCES) $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall $(I2C_CSR_SOURCES) $$wrapper --top-module $$top $$gflags; \
+	  echo "slang -Werror $(I2C_CSR_SOURCES) $$wrapper --top $$top $$gflags"; \
+	  slang -Werror $(I2C_CSR_SOURCES) $$wrapper --top $$top $$gflags; \
+	done

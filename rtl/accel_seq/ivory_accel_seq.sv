@@ -260,6 +260,8 @@ module ivory_accel_seq
 
   axil_req_t axil_req;
   axil_rsp_t axil_rsp;
+  // The SPI map has no DEVICE_ADDR; the register block drives zeros.
+  logic [NumSensors-1:0][6:0] unused_dev_addr;
 
   assign axil_req = '{
           awaddr: s_axil_awaddr,
@@ -303,7 +305,8 @@ module ivory_accel_seq
       .drop_sensor_i   (drop_sensor),
       .fifo_level_i    (fifo_level),
       .time_i          (time_now),
-      .irq_o           (irq_o)
+      .irq_o           (irq_o),
+      .dev_addr_o      (unused_dev_addr)
   );
 
   // -----------------------------------------------------------------------------------------

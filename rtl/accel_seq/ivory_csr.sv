@@ -1,6 +1,7 @@
-// AXI4-Lite register block of the accelerometer sequencer: shadow and active configuration
+// AXI4-Lite register block of the accelerometer sequencers: shadow and active configuration
 // with apply and restart control, per-sensor status and counters, FIFO status and the
 // interrupt. Every output comes from a flop; a read answers one cycle after its address.
+// I2C_REGS adds the I2C block's registers (doc/accel_i2c.rst, section 6); off, the SPI map.
 module ivory_csr
   import ivory_accel_pkg::*;
 #(
@@ -9,25 +10,58 @@ module ivory_csr
     parameter type rsp_t = ivory_accel_pkg::axil_rsp_t,
     parameter type cfg_t = ivory_accel_pkg::sensor_cfg_t,
     parameter type status_t = ivory_accel_pkg::sensor_status_t,
-    parameter type event_t = ivory_accel_pkg::sensor_event_t
+    // With I2C_REGS: ivory_accel_i2c_pkg::i2c_sensor_event_t, whose nack field is read.
+    parameter type event_t = ivory_accel_pkg::sensor_event_t,
+    // CONFIG register field positions, for the default of CONFIG_VALUE.
+    localparam int unsigned ConfigNumSensorsLsb = 0,
+    localparam int unsigned ConfigNumSensorsW = 4,
+    localparam int unsigned ConfigFifoDepthLsb = 8,
+    localparam int unsigned ConfigSclkDivLsb = 16,
+    localparam int unsigned ConfigGlitchLsb = 24,
+    localparam int unsigned ConfigFieldW = 8,
+    // Width of a 7-bit I2C device address.
+    localparam int unsigned DevAddrW = 7,
+    // 1: the I2C block's map; 0: the SPI block's, bit for bit.
+    parameter bit I2C_REGS = 1'b0,
+    parameter logic [AxilDataW-1:0] ID_VALUE = IdValue,
+    // Reset value of every sensor's POLL_PERIOD, shadow and active, in cycles.
+    parameter int unsigned POLL_PERIOD_RESET = PollPeriodDefault,
+    // Reset value of every sensor's init table, shadow and active.
+    parameter init_entry_t [InitEntries-1:0] INIT_TABLE_RESET = default_init_table(),
+    parameter logic [AxilDataW-1:0] CONFIG_VALUE =
+        (AxilDataW'(CFG.num_sensors[ConfigNumSensorsW-1:0]) << ConfigNumSensorsLsb)
+        | (AxilDataW'(CFG.fifo_depth[ConfigFieldW-1:0]) << ConfigFifoDepthLsb)
+        | (AxilDataW'(CFG.sclk_div[ConfigFieldW-1:0]) << ConfigSclkDivLsb)
+        | (AxilDataW'(CFG.glitch_cycles[ConfigFieldW-1:0]) << ConfigGlitchLsb),
+    // Read-only contents of I2C_TIMING and STRETCH_LIMIT (I2C_REGS only).
+    parameter logic [AxilDataW-1:0] I2C_TIMING_VALUE = '0,
+    parameter logic [AxilDataW-1:0] STRETCH_LIMIT_VALUE = '0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  req_t                          axil_req_i,
-    output rsp_t                          axil_rsp_o,
-    output cfg_t    [CFG.num_sensors-1:0] sensor_cfg_o,
-    output logic    [CFG.num_sensors-1:0] restart_o,
-    output logic                          apply_req_o,
-    input  logic                          apply_ack_i,
-    input  status_t [CFG.num_sensors-1:0] sensor_status_i,
-    input  event_t  [CFG.num_sensors-1:0] sensor_event_i,
-    input  logic                          suspect_i,
-    input  logic    [     SensorIdxW-1:0] suspect_sensor_i,
-    input  logic                          drop_i,
-    input  logic    [     SensorIdxW-1:0] drop_sensor_i,
-    input  logic    [                5:0] fifo_level_i,
-    input  logic    [          TimeW-1:0] time_i,
-    output logic                          irq_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  req_t                                        axil_req_i,
+    output rsp_t                                        axil_rsp_o,
+    output cfg_t    [CFG.num_sensors-1:0]               sensor_cfg_o,
+    output logic    [CFG.num_sensors-1:0]               restart_o,
+    output logic                                        apply_req_o,
+    input  logic                                        apply_ack_i,
+    input  status_t [CFG.num_sensors-1:0]               sensor_status_i,
+    input  event_t  [CFG.num_sensors-1:0]               sensor_event_i,
+    input  logic                                        suspect_i,
+    input  logic    [     SensorIdxW-1:0]               suspect_sensor_i,
+    input  logic                                        drop_i,
+    input  logic    [     SensorIdxW-1:0]               drop_sensor_i,
+    input  logic    [                5:0]               fifo_level_i,
+    input  logic    [          TimeW-1:0]               time_i,
+    output logic                                        irq_o,
+    // Active DEVICE_ADDR per sensor; zeros without I2C_REGS.
+    output logic    [CFG.num_sensors-1:0][DevAddrW-1:0] dev_addr_o,
+    // I2C bus events and levels (I2C_REGS only): a pulse as a bus clear starts, a pulse per
+    // engine response with err BUS_STUCK, and the synchronized SCL and SDA levels.
+    input  logic                                        bus_clear_i = 1'b0,
+    input  logic                                        bus_stuck_i = 1'b0,
+    input  logic                                        scl_level_i = 1'b1,
+    input  logic                                        sda_level_i = 1'b1
 );
 
   // -----------------------------------------------------------------------------------------
@@ -43,14 +77,9 @@ module ivory_csr
   localparam logic [AxilAddrW-1:0] SensorLimit = AxilAddrW'(SensorBase + NumSensors * SensorStride);
   localparam logic [AxilAddrW-1:0] BlockOffsetMask = SensorStride - 1'b1;
   localparam logic [AxilAddrW-1:0] InitTableSpan = AxilAddrW'(InitEntries * StrbW);
-
-  // CONFIG register field widths and positions.
-  localparam int unsigned ConfigNumSensorsLsb = 0;
-  localparam int unsigned ConfigNumSensorsW = 4;
-  localparam int unsigned ConfigFifoDepthLsb = 8;
-  localparam int unsigned ConfigSclkDivLsb = 16;
-  localparam int unsigned ConfigGlitchLsb = 24;
-  localparam int unsigned ConfigFieldW = 8;
+  // IRQ_STATUS and IRQ_ENABLE bits: the I2C map adds three to the SPI map's six.
+  localparam int unsigned IrqCountI2cMap = 9;
+  localparam int unsigned IrqBits = I2C_REGS ? IrqCountI2cMap : IrqCount;
 
   // FIFO_STATUS field positions.
   localparam int unsigned FifoLevelLsb = 0;
@@ -62,17 +91,13 @@ module ivory_csr
     value = '0;
     value.enable = 1'b1;
     value.force_poll = 1'b0;
-    value.poll_period = PollPeriodW'(PollPeriodDefault);
-    value.init_table = default_init_table();
+    value.poll_period = PollPeriodW'(POLL_PERIOD_RESET);
+    value.init_table = INIT_TABLE_RESET;
     return value;
   endfunction
 
   localparam cfg_t ResetSensorCfg = reset_sensor_cfg();
 
-  localparam logic [AxilDataW-1:0] ConfigWord = (AxilDataW'(CFG.num_sensors[ConfigNumSensorsW-1:0])
-      << ConfigNumSensorsLsb) | (AxilDataW'(CFG.fifo_depth[ConfigFieldW-1:0]) << ConfigFifoDepthLsb)
-      | (AxilDataW'(CFG.sclk_div[ConfigFieldW-1:0]) << ConfigSclkDivLsb)
-      | (AxilDataW'(CFG.glitch_cycles[ConfigFieldW-1:0]) << ConfigGlitchLsb);
   localparam logic [AxilDataW-1:0] WatchdogWord = AxilDataW'(CFG.watchdog_cycles);
 
   // CONFIG shows SCLK_DIV, GLITCH_CYCLES and FIFO_DEPTH whole in 8-bit fields: their legal
@@ -112,7 +137,15 @@ module ivory_csr
     RegSelFormat,
     RegSelSamples,
     RegSelDrops,
-    RegSelWatchdogEvents
+    RegSelWatchdogEvents,
+    // I2C_REGS only
+    RegSelBusStatus,
+    RegSelBusClearCount,
+    RegSelBusStuckCount,
+    RegSelI2cTiming,
+    RegSelStretchLimit,
+    RegSelDeviceAddr,
+    RegSelNackCount
   } reg_sel_e;
 
   typedef struct packed {
@@ -121,8 +154,9 @@ module ivory_csr
     logic [InitIdxW-1:0]   entry;   // INIT_ENTRY registers only
   } reg_decode_t;
 
-  // Maps a word address (byte address without addr[1:0]) to a register. Sensors at or
-  // above NumSensors and the holes inside a sensor block decode as RegSelNone (SLVERR).
+  // Maps a word address (byte address without addr[1:0]) to a register of the SPI map.
+  // Sensors at or above NumSensors and the holes inside a sensor block decode as RegSelNone
+  // (SLVERR); with I2C_REGS the I2C additions are decoded from that (gen_i2c_regs).
   function automatic reg_decode_t decode_address(logic [AxilAddrW-1:EntryShift] word_index);
     reg_decode_t result;
     logic [AxilAddrW-1:0] word_addr;
@@ -258,6 +292,7 @@ module ivory_csr
   logic        [         AxilDataW-1:0] write_data;
   logic        [             StrbW-1:0] write_strb;
   logic        [         AxilDataW-1:0] write_lane_mask;
+  reg_decode_t                          write_sel_spi;
   reg_decode_t                          write_sel;
   logic        [        NumSensors-1:0] write_sensor_hit;
   logic        [       InitEntries-1:0] write_entry_hit;
@@ -271,7 +306,7 @@ module ivory_csr
   assign write_word_addr = aw_full_q ? aw_word_q : axil_req_i.awaddr[AxilAddrW-1:EntryShift];
   assign write_data = w_full_q ? w_data_q : axil_req_i.wdata;
   assign write_strb = w_full_q ? w_strb_q : axil_req_i.wstrb;
-  assign write_sel = decode_address(write_word_addr);
+  assign write_sel_spi = decode_address(write_word_addr);
   assign write_sensor_hit = sensor_onehot(write_sel.sensor);
   assign write_entry_hit = entry_onehot(write_sel.entry);
 
@@ -331,6 +366,7 @@ module ivory_csr
   logic        [ NumSensors-1:0]                                 table_written_q;
   logic        [ NumSensors-1:0]                                 table_written_d;
   logic        [ NumSensors-1:0]                                 table_write;
+  logic        [ NumSensors-1:0]                                 dev_addr_mark;
   logic        [  AxilDataW-1:0]                                 enable_word;
   logic        [  AxilDataW-1:0]                                 mode_word;
   logic        [  AxilDataW-1:0]                                 enable_merged;
@@ -401,8 +437,9 @@ module ivory_csr
   end
 
   // A table write in the cycle of apply_ack reaches the shadow after the copy, so it stays
-  // marked for the next apply.
-  assign table_written_d = (table_written_q & ~{NumSensors{apply_ack_i}}) | table_write;
+  // marked for the next apply. A DEVICE_ADDR write (I2C_REGS) marks its sensor likewise.
+  assign table_written_d = (table_written_q & ~{NumSensors{apply_ack_i}}) | table_write
+      | dev_addr_mark;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,13 +596,14 @@ module ivory_csr
   // Interrupt status, enable and output
   // -----------------------------------------------------------------------------------------
 
-  logic [IrqCount-1:0] irq_status_q;
-  logic [IrqCount-1:0] irq_status_d;
-  logic [IrqCount-1:0] irq_enable_q;
-  logic [IrqCount-1:0] irq_enable_d;
-  logic [IrqCount-1:0] irq_set;
-  logic [IrqCount-1:0] irq_clear;
-  logic                irq_q;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_status_d;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_enable_d;
+  logic [IrqBits-1:0] irq_set;
+  logic [IrqBits-1:0] irq_set_i2c;
+  logic [IrqBits-1:0] irq_clear;
+  logic               irq_q;
 
   always_comb begin
     irq_set = '0;
@@ -580,10 +618,10 @@ module ivory_csr
   end
 
   assign irq_clear = (write_commit && (write_sel.kind == RegSelIrqStatus)) ?
-      write_set_bits[IrqCount-1:0] : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+      write_set_bits[IrqBits-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set | irq_set_i2c;
   assign irq_enable_d = (write_commit && (write_sel.kind == RegSelIrqEnable)) ?
-      IrqCount'(merge_lanes(
+      IrqBits'(merge_lanes(
       AxilDataW'(irq_enable_q), write_data, write_lane_mask
   )) : irq_enable_q;
 
@@ -613,15 +651,19 @@ module ivory_csr
   logic        [  AxilDataW-1:0]                rdata_q;
   logic        [            1:0]                rresp_q;
   logic                                         ar_take;
+  reg_decode_t                                  read_sel_spi;
   reg_decode_t                                  read_sel;
   logic        [ NumSensors-1:0]                read_sensor_hit;
   logic        [InitEntries-1:0]                read_entry_hit;
   logic        [  AxilDataW-1:0]                read_word;
+  logic        [  AxilDataW-1:0]                read_word_spi;
+  logic        [  AxilDataW-1:0]                read_word_i2c;
   logic        [ NumSensors-1:0][AxilDataW-1:0] status_word;
+  logic        [ NumSensors-1:0][AxilDataW-1:0] status_word_i2c;
   logic        [ NumSensors-1:0][AxilDataW-1:0] format_word;
 
   assign ar_take = axil_req_i.arvalid && arready_q;
-  assign read_sel = decode_address(axil_req_i.araddr[AxilAddrW-1:EntryShift]);
+  assign read_sel_spi = decode_address(axil_req_i.araddr[AxilAddrW-1:EntryShift]);
   assign read_sensor_hit = sensor_onehot(read_sel.sensor);
   assign read_entry_hit = entry_onehot(read_sel.entry);
   assign rvalid_d = ar_take || (rvalid_q && !axil_req_i.rready);
@@ -631,32 +673,31 @@ module ivory_csr
     assign status_word[s] = status_to_word(
         sensor_status_i[s].state,
         sensor_status_i[s].attempts,
-        {
-          suspect_q[s], failed_q[s], stuck_q[s], stale_q[s]
-        }
-    );
+        {suspect_q[s], failed_q[s], stuck_q[s], stale_q[s]}
+    ) | status_word_i2c[s];
     assign format_word[s] = AxilDataW'(sensor_status_i[s].format);
   end
 
-  // Unmapped addresses read zero; read_sel.kind RegSelNone answers SLVERR.
+  // Unmapped addresses read zero; read_sel.kind RegSelNone answers SLVERR. The registers of
+  // the SPI map here, the I2C additions in gen_i2c_regs; each reads zero for the other's.
   always_comb begin
-    read_word = '0;
+    read_word_spi = '0;
     case (read_sel.kind)
-      RegSelId: read_word = IdValue;
-      RegSelVersion: read_word = VersionValue;
-      RegSelConfig: read_word = ConfigWord;
-      RegSelWatchdog: read_word = WatchdogWord;
-      RegSelApply: read_word = AxilDataW'(apply_req_q);
-      RegSelTimebase: read_word = AxilDataW'(time_i);
-      RegSelIrqStatus: read_word = AxilDataW'(irq_status_q);
-      RegSelIrqEnable: read_word = AxilDataW'(irq_enable_q);
+      RegSelId: read_word_spi = ID_VALUE;
+      RegSelVersion: read_word_spi = VersionValue;
+      RegSelConfig: read_word_spi = CONFIG_VALUE;
+      RegSelWatchdog: read_word_spi = WatchdogWord;
+      RegSelApply: read_word_spi = AxilDataW'(apply_req_q);
+      RegSelTimebase: read_word_spi = AxilDataW'(time_i);
+      RegSelIrqStatus: read_word_spi = AxilDataW'(irq_status_q);
+      RegSelIrqEnable: read_word_spi = AxilDataW'(irq_enable_q);
       RegSelFifoStatus: begin
-        read_word[FifoLevelLsb+:FifoLevelW] = fifo_level_i;
-        read_word[FifoHighWaterLsb+:FifoLevelW] = high_water_d;
+        read_word_spi[FifoLevelLsb+:FifoLevelW] = fifo_level_i;
+        read_word_spi[FifoHighWaterLsb+:FifoLevelW] = high_water_d;
       end
-      RegSelDropCount: read_word = drop_count_q;
-      RegSelEnable: read_word = enable_word;
-      RegSelMode: read_word = mode_word;
+      RegSelDropCount: read_word_spi = drop_count_q;
+      RegSelEnable: read_word_spi = enable_word;
+      RegSelMode: read_word_spi = mode_word;
       default: begin
         for (int s = 0; s < NumSensors; s++) begin
           if (read_sensor_hit[s]) begin
@@ -664,16 +705,16 @@ module ivory_csr
               RegSelInitEntry: begin
                 for (int e = 0; e < InitEntries; e++) begin
                   if (read_entry_hit[e]) begin
-                    read_word = entry_word[s][e];
+                    read_word_spi = entry_word[s][e];
                   end
                 end
               end
-              RegSelPollPeriod: read_word = poll_word[s];
-              RegSelStatus: read_word = status_word[s];
-              RegSelFormat: read_word = format_word[s];
-              RegSelSamples: read_word = samples_q[s];
-              RegSelDrops: read_word = drops_q[s];
-              RegSelWatchdogEvents: read_word = watchdog_events_q[s];
+              RegSelPollPeriod: read_word_spi = poll_word[s];
+              RegSelStatus: read_word_spi = status_word[s];
+              RegSelFormat: read_word_spi = format_word[s];
+              RegSelSamples: read_word_spi = samples_q[s];
+              RegSelDrops: read_word_spi = drops_q[s];
+              RegSelWatchdogEvents: read_word_spi = watchdog_events_q[s];
               default: ;
             endcase
           end
@@ -681,6 +722,8 @@ module ivory_csr
       end
     endcase
   end
+
+  assign read_word = read_word_spi | read_word_i2c;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -708,6 +751,205 @@ module ivory_csr
     axil_rsp_o.rdata = rdata_q;
     axil_rsp_o.rresp = rresp_q;
     axil_rsp_o.rvalid = rvalid_q;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // I2C additions (I2C_REGS): decode, bus registers, DEVICE_ADDR, NACK status and counters
+  // -----------------------------------------------------------------------------------------
+
+  if (I2C_REGS) begin : gen_i2c_regs
+    // The I2C map's additions (doc/accel_i2c.rst, section 6), the values of
+    // ivory_accel_i2c_pkg. This unit does not import that package, so that the SPI block's
+    // file lists stay as they are; formal_csr_i2c proves the decode against the map.
+    localparam logic [AxilAddrW-1:0] RegBusStatusI2c = 12'h030;
+    localparam logic [AxilAddrW-1:0] RegBusClearCountI2c = 12'h034;
+    localparam logic [AxilAddrW-1:0] RegBusStuckCountI2c = 12'h038;
+    localparam logic [AxilAddrW-1:0] RegI2cTimingI2c = 12'h03C;
+    localparam logic [AxilAddrW-1:0] RegStretchLimitI2c = 12'h048;
+    localparam logic [AxilAddrW-1:0] SensDeviceAddrI2c = 12'h038;
+    localparam logic [AxilAddrW-1:0] SensNackCountI2c = 12'h03C;
+    localparam int unsigned BusStatusStuckI2c = 0;  // sticky, write one to clear
+    localparam int unsigned BusStatusSclI2c = 8;  // live
+    localparam int unsigned BusStatusSdaI2c = 9;  // live
+    localparam int unsigned StatusNackI2c = 11;  // sticky, write one to clear
+    localparam int unsigned IrqNackI2c = 6;
+    localparam int unsigned IrqBusClearI2c = 7;
+    localparam int unsigned IrqBusStuckI2c = 8;
+    // Reset DEVICE_ADDR: the ADXL345's two addresses (ADXL345 data sheet, I2C section),
+    // ALT ADDRESS low for even slots and high for odd ones.
+    localparam logic [DevAddrW-1:0] DevAddrEvenI2c = 7'h53;
+    localparam logic [DevAddrW-1:0] DevAddrOddI2c = 7'h1D;
+    localparam int unsigned SlotsPerAddrPair = 2;
+
+
+    // The SPI map's decode, and the I2C additions in the words it leaves unmapped.
+    function automatic reg_decode_t decode_address_i2c(logic [AxilAddrW-1:EntryShift] word_index,
+                                                       reg_decode_t spi_sel);
+      reg_decode_t result;
+      logic [AxilAddrW-1:0] word_addr;
+      logic [AxilAddrW-1:0] sensor_offset;
+      logic [AxilAddrW-1:0] block_offset;
+      result = spi_sel;
+      word_addr = {word_index, EntryShift'(0)};
+      sensor_offset = word_addr - SensorBase;
+      block_offset = sensor_offset & BlockOffsetMask;
+      if (spi_sel.kind == RegSelNone) begin
+        case (word_addr)
+          RegBusStatusI2c: result.kind = RegSelBusStatus;
+          RegBusClearCountI2c: result.kind = RegSelBusClearCount;
+          RegBusStuckCountI2c: result.kind = RegSelBusStuckCount;
+          RegI2cTimingI2c: result.kind = RegSelI2cTiming;
+          RegStretchLimitI2c: result.kind = RegSelStretchLimit;
+          default: begin
+            if (word_addr >= SensorBase && word_addr < SensorLimit) begin
+              result.sensor = SensorIdxW'(sensor_offset >> StrideShift);
+              case (block_offset)
+                SensDeviceAddrI2c: result.kind = RegSelDeviceAddr;
+                SensNackCountI2c: result.kind = RegSelNackCount;
+                default: result.kind = RegSelNone;
+              endcase
+            end
+          end
+        endcase
+      end
+      return result;
+    endfunction
+
+    assign write_sel = decode_address_i2c(write_word_addr, write_sel_spi);
+    assign read_sel  = decode_address_i2c(axil_req_i.araddr[AxilAddrW-1:EntryShift], read_sel_spi);
+
+    logic [NumSensors-1:0][DevAddrW-1:0] dev_addr_shadow_q;
+    logic [NumSensors-1:0][DevAddrW-1:0] dev_addr_active_q;
+    logic [NumSensors-1:0]               dev_addr_write;
+    logic [ AxilDataW-1:0]               dev_addr_old;
+    logic [  DevAddrW-1:0]               dev_addr_merged;
+    logic [NumSensors-1:0]               nack_event;
+    logic [NumSensors-1:0]               nack_q;
+    logic [NumSensors-1:0]               nack_d;
+    logic [NumSensors-1:0][CounterW-1:0] nack_count_q;
+    logic                                bus_status_write;
+    logic                                bus_stuck_q;
+    logic                                bus_stuck_d;
+    logic [  CounterW-1:0]               bus_clear_count_q;
+    logic [  CounterW-1:0]               bus_stuck_count_q;
+
+    // DEVICE_ADDR: a shadow like the init table, merged under the strobes; any strobed write
+    // marks its sensor for a restart at the next apply, also one that leaves the value as it was.
+    always_comb begin
+      dev_addr_old = '0;
+      for (int s = 0; s < NumSensors; s++) begin
+        dev_addr_write[s] = write_commit && (write_sel.kind == RegSelDeviceAddr)
+            && write_sensor_hit[s];
+        if (write_sensor_hit[s]) begin
+          dev_addr_old = AxilDataW'(dev_addr_shadow_q[s]);
+        end
+      end
+    end
+
+    assign dev_addr_merged = DevAddrW'(merge_lanes(dev_addr_old, write_data, write_lane_mask));
+    assign dev_addr_mark = dev_addr_write & {NumSensors{|write_strb}};
+    assign bus_status_write = write_commit && (write_sel.kind == RegSelBusStatus);
+
+    always_comb begin
+      for (int s = 0; s < NumSensors; s++) begin
+        nack_event[s] = sensor_event_i[s].nack;
+        // A write of one clears the sticky bit; an event in the same cycle sets it again.
+        nack_d[s] = (nack_q[s] && !(status_clear[s] && write_set_bits[StatusNackI2c]))
+            || nack_event[s];
+        status_word_i2c[s] = AxilDataW'(nack_q[s]) << StatusNackI2c;
+      end
+    end
+
+    assign bus_stuck_d = (bus_stuck_q && !(bus_status_write && write_set_bits[BusStatusStuckI2c]))
+        || bus_stuck_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int s = 0; s < NumSensors; s++) begin
+          dev_addr_shadow_q[s] <= (s % SlotsPerAddrPair == 0) ? DevAddrEvenI2c : DevAddrOddI2c;
+          dev_addr_active_q[s] <= (s % SlotsPerAddrPair == 0) ? DevAddrEvenI2c : DevAddrOddI2c;
+        end
+        nack_q            <= '0;
+        nack_count_q      <= '0;
+        bus_stuck_q       <= 1'b0;
+        bus_clear_count_q <= '0;
+        bus_stuck_count_q <= '0;
+      end else begin
+        // The copy takes the shadow before a write of this cycle, as for the SPI shadows.
+        if (apply_ack_i) begin
+          dev_addr_active_q <= dev_addr_shadow_q;
+        end
+        for (int s = 0; s < NumSensors; s++) begin
+          if (dev_addr_write[s]) begin
+            dev_addr_shadow_q[s] <= dev_addr_merged;
+          end
+          if (nack_event[s]) begin
+            nack_count_q[s] <= nack_count_q[s] + 1'b1;
+          end
+        end
+        nack_q      <= nack_d;
+        bus_stuck_q <= bus_stuck_d;
+        if (bus_clear_i) begin
+          bus_clear_count_q <= bus_clear_count_q + 1'b1;
+        end
+        if (bus_stuck_i) begin
+          bus_stuck_count_q <= bus_stuck_count_q + 1'b1;
+        end
+      end
+    end
+
+    assign dev_addr_o = dev_addr_active_q;
+
+    always_comb begin
+      irq_set_i2c = '0;
+      irq_set_i2c[IrqNackI2c] = |nack_event;
+      irq_set_i2c[IrqBusClearI2c] = bus_clear_i;
+      irq_set_i2c[IrqBusStuckI2c] = bus_stuck_i;
+    end
+
+    // Zero for every register of the SPI map, which read_word_spi carries.
+    always_comb begin
+      read_word_i2c = '0;
+      case (read_sel.kind)
+        RegSelBusStatus: begin
+          read_word_i2c[BusStatusStuckI2c] = bus_stuck_q;
+          read_word_i2c[BusStatusSclI2c]   = scl_level_i;
+          read_word_i2c[BusStatusSdaI2c]   = sda_level_i;
+        end
+        RegSelBusClearCount: read_word_i2c = bus_clear_count_q;
+        RegSelBusStuckCount: read_word_i2c = bus_stuck_count_q;
+        RegSelI2cTiming: read_word_i2c = I2C_TIMING_VALUE;
+        RegSelStretchLimit: read_word_i2c = STRETCH_LIMIT_VALUE;
+        RegSelDeviceAddr: begin
+          for (int s = 0; s < NumSensors; s++) begin
+            if (read_sensor_hit[s]) begin
+              read_word_i2c = AxilDataW'(dev_addr_shadow_q[s]);
+            end
+          end
+        end
+        RegSelNackCount: begin
+          for (int s = 0; s < NumSensors; s++) begin
+            if (read_sensor_hit[s]) begin
+              read_word_i2c = nack_count_q[s];
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end else begin : gen_spi_regs
+    // The SPI map alone: the I2C registers, inputs and outputs are absent.
+    logic unused_i2c;
+
+    assign write_sel = write_sel_spi;
+    assign read_sel = read_sel_spi;
+    assign dev_addr_mark = '0;
+    assign status_word_i2c = '0;
+    assign irq_set_i2c = '0;
+    assign read_word_i2c = '0;
+    assign dev_addr_o = '0;
+    assign unused_i2c = ^{bus_clear_i, bus_stuck_i, scl_level_i, sda_level_i, I2C_TIMING_VALUE,
+                          STRETCH_LIMIT_VALUE};
   end
 
   // Inputs this block does not use: AXI protection attributes, the byte offset inside a

@@ -26,6 +26,7 @@ module formal_csr
   logic [Cfg.num_sensors-1:0] restart;
   logic apply_req;
   logic irq;
+  logic [Cfg.num_sensors-1:0][6:0] dev_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   ivory_csr #(
@@ -47,7 +48,8 @@ module formal_csr
       .drop_sensor_i   (drop_sensor_i),
       .fifo_level_i    (fifo_level_i),
       .time_i          (time_i),
-      .irq_o           (irq)
+      .irq_o           (irq),
+      .dev_addr_o      (dev_addr)
   );
 
   // The proof starts in reset; later resets may come at any cycle.

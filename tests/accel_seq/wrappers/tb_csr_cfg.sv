@@ -103,6 +103,9 @@ module tb_csr_cfg
   assign sensor_status = sensor_status_i;
   assign sensor_event = sensor_event_i;
 
+  // The SPI map has no DEVICE_ADDR; the register block drives zeros.
+  logic [NumSensors-1:0][6:0] unused_dev_addr;
+
   ivory_csr #(
       .CFG(Cfg)
   ) u_csr (
@@ -122,7 +125,8 @@ module tb_csr_cfg
       .drop_sensor_i   (drop_sensor_i),
       .fifo_level_i    (fifo_level_i),
       .time_i          (time_i),
-      .irq_o           (irq_o)
+      .irq_o           (irq_o),
+      .dev_addr_o      (unused_dev_addr)
   );
 
 endmodule
