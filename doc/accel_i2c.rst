@@ -418,7 +418,8 @@ offset  name              access  reset         fields
 ======  ================  ======  ============  ============================================
 
 IRQ_STATUS and IRQ_ENABLE gain [6] NACK, [7] BUS_CLEAR, [8] BUS_STUCK (bits 0 .. 5 as the
-SPI block's).
+SPI block's). NACK is set by a NACK event of any sensor, BUS_CLEAR when a bus clear starts,
+BUS_STUCK by each engine response with ``err`` BUS_STUCK; W1C as the other bits.
 
 Added per-sensor registers, at 0x100 + 0x40 x s, s < N:
 
@@ -437,6 +438,34 @@ sensor whose DEVICE_ADDR was written since the last apply restarts init from ent
 a fresh attempt count, as one whose table was written. Only two ADXL345 fit one bus (the
 data sheet offers two addresses); slots 2 .. 7 reset to the same two addresses and need
 distinct DEVICE_ADDR values (other ADXL345-class parts) before they are enabled.
+
+Details of the additions:
+
+- **DEVICE_ADDR written.** A write counts once it has at least one WSTRB bit set, also
+  one that leaves the value as it was or strobes only bytes 1 .. 3 (the rule of
+  INIT_ENTRY). Byte 0 is merged under its strobe; bits [31:7] read zero. A write in the
+  cycle of the scheduler's ``apply_ack`` reaches the shadow after the copy and stays
+  marked for the next apply.
+- **Sticky bits** (BUS_STATUS.BUS_STUCK, STATUS.NACK): set by their event, cleared by a
+  write of one; an event in the cycle of the clearing write sets the bit again.
+- **Counters** (BUS_CLEAR_COUNT, BUS_STUCK_COUNT, NACK_COUNT): 32 bits, wrap, one count
+  per event pulse; NACK_COUNT counts the sensor's NACKed transfers (address or data NACK).
+- **BUS_STATUS levels**: SCL and SDA as synchronized by the engine, sampled in the cycle
+  that accepts the read address.
+- Writes to the read-only additions answer OKAY and change nothing; the holes that stay
+  (0x01C, 0x04C .. 0x0FC, sensors at or above N, above the last sensor block) answer
+  SLVERR, read zero and change nothing.
+
+In the RTL the additions sit in ``ivory_csr`` behind parameter ``I2C_REGS`` (default off:
+the SPI map exactly). The I2C top sets ``I2C_REGS`` = 1, ``event_t`` =
+``i2c_sensor_event_t``, ``ID_VALUE`` = ``IdValueI2c``, ``POLL_PERIOD_RESET`` =
+``PollPeriodDefaultI2c``, ``INIT_TABLE_RESET`` = ``default_init_table_i2c()``, and the
+read-only words ``CONFIG_VALUE``, ``I2C_TIMING_VALUE``, ``STRETCH_LIMIT_VALUE`` as the
+tables above; it connects ``dev_addr_o`` (active DEVICE_ADDR per sensor), ``bus_clear_i``
+(the engine's ``bus_clear_o``), ``bus_stuck_i`` (a pulse per response with ``err``
+BUS_STUCK) and ``scl_level_i``, ``sda_level_i``. ``sensor_cfg_o`` keeps the SPI type
+``sensor_cfg_t``. Proof of the I2C map's decode: ``tests/accel_seq/formal/formal_csr_i2c.sby``
+(``make formal``).
 
 7. Default init table
 =====================

@@ -366,7 +366,7 @@ module ivory_csr
   logic        [ NumSensors-1:0]                                 table_written_q;
   logic        [ NumSensors-1:0]                                 table_written_d;
   logic        [ NumSensors-1:0]                                 table_write;
-  logic        [ NumSensors-1:0]                                 dev_addr_mark;
+  logic        [ NumSensors-1:0]                                 table_marks;
   logic        [  AxilDataW-1:0]                                 enable_word;
   logic        [  AxilDataW-1:0]                                 mode_word;
   logic        [  AxilDataW-1:0]                                 enable_merged;
@@ -437,9 +437,9 @@ module ivory_csr
   end
 
   // A table write in the cycle of apply_ack reaches the shadow after the copy, so it stays
-  // marked for the next apply. A DEVICE_ADDR write (I2C_REGS) marks its sensor likewise.
-  assign table_written_d = (table_written_q & ~{NumSensors{apply_ack_i}}) | table_write
-      | dev_addr_mark;
+  // marked for the next apply. With I2C_REGS a DEVICE_ADDR write marks its sensor likewise
+  // (table_marks, gen_i2c_regs).
+  assign table_written_d = (table_written_q & ~{NumSensors{apply_ack_i}}) | table_marks;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -601,7 +601,7 @@ module ivory_csr
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_enable_d;
   logic [IrqBits-1:0] irq_set;
-  logic [IrqBits-1:0] irq_set_i2c;
+  logic [IrqBits-1:0] irq_events;
   logic [IrqBits-1:0] irq_clear;
   logic               irq_q;
 
@@ -619,7 +619,8 @@ module ivory_csr
 
   assign irq_clear = (write_commit && (write_sel.kind == RegSelIrqStatus)) ?
       write_set_bits[IrqBits-1:0] : '0;
-  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set | irq_set_i2c;
+  // irq_events: irq_set, and with I2C_REGS the I2C events (gen_i2c_regs).
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_events;
   assign irq_enable_d = (write_commit && (write_sel.kind == RegSelIrqEnable)) ?
       IrqBits'(merge_lanes(
       AxilDataW'(irq_enable_q), write_data, write_lane_mask
@@ -657,9 +658,8 @@ module ivory_csr
   logic        [InitEntries-1:0]                read_entry_hit;
   logic        [  AxilDataW-1:0]                read_word;
   logic        [  AxilDataW-1:0]                read_word_spi;
-  logic        [  AxilDataW-1:0]                read_word_i2c;
+  logic        [ NumSensors-1:0][AxilDataW-1:0] status_word_spi;
   logic        [ NumSensors-1:0][AxilDataW-1:0] status_word;
-  logic        [ NumSensors-1:0][AxilDataW-1:0] status_word_i2c;
   logic        [ NumSensors-1:0][AxilDataW-1:0] format_word;
 
   assign ar_take = axil_req_i.arvalid && arready_q;
@@ -670,16 +670,18 @@ module ivory_csr
   assign arready_d = !rvalid_d;
 
   for (genvar s = 0; s < NumSensors; s++) begin : gen_status_words
-    assign status_word[s] = status_to_word(
+    assign status_word_spi[s] = status_to_word(
         sensor_status_i[s].state,
         sensor_status_i[s].attempts,
-        {suspect_q[s], failed_q[s], stuck_q[s], stale_q[s]}
-    ) | status_word_i2c[s];
+        {
+          suspect_q[s], failed_q[s], stuck_q[s], stale_q[s]
+        }
+    );
     assign format_word[s] = AxilDataW'(sensor_status_i[s].format);
   end
 
   // Unmapped addresses read zero; read_sel.kind RegSelNone answers SLVERR. The registers of
-  // the SPI map here, the I2C additions in gen_i2c_regs; each reads zero for the other's.
+  // the SPI map here; gen_i2c_regs adds the I2C ones into read_word.
   always_comb begin
     read_word_spi = '0;
     case (read_sel.kind)
@@ -722,8 +724,6 @@ module ivory_csr
       end
     endcase
   end
-
-  assign read_word = read_word_spi | read_word_i2c;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -818,20 +818,24 @@ module ivory_csr
     assign write_sel = decode_address_i2c(write_word_addr, write_sel_spi);
     assign read_sel  = decode_address_i2c(axil_req_i.araddr[AxilAddrW-1:EntryShift], read_sel_spi);
 
-    logic [NumSensors-1:0][DevAddrW-1:0] dev_addr_shadow_q;
-    logic [NumSensors-1:0][DevAddrW-1:0] dev_addr_active_q;
-    logic [NumSensors-1:0]               dev_addr_write;
-    logic [ AxilDataW-1:0]               dev_addr_old;
-    logic [  DevAddrW-1:0]               dev_addr_merged;
-    logic [NumSensors-1:0]               nack_event;
-    logic [NumSensors-1:0]               nack_q;
-    logic [NumSensors-1:0]               nack_d;
-    logic [NumSensors-1:0][CounterW-1:0] nack_count_q;
-    logic                                bus_status_write;
-    logic                                bus_stuck_q;
-    logic                                bus_stuck_d;
-    logic [  CounterW-1:0]               bus_clear_count_q;
-    logic [  CounterW-1:0]               bus_stuck_count_q;
+    logic [NumSensors-1:0][ DevAddrW-1:0] dev_addr_shadow_q;
+    logic [NumSensors-1:0]                dev_addr_mark;
+    logic [NumSensors-1:0][AxilDataW-1:0] status_word_i2c;
+    logic [   IrqBits-1:0]                irq_set_i2c;
+    logic [ AxilDataW-1:0]                read_word_i2c;
+    logic [NumSensors-1:0][ DevAddrW-1:0] dev_addr_active_q;
+    logic [NumSensors-1:0]                dev_addr_write;
+    logic [ AxilDataW-1:0]                dev_addr_old;
+    logic [  DevAddrW-1:0]                dev_addr_merged;
+    logic [NumSensors-1:0]                nack_event;
+    logic [NumSensors-1:0]                nack_q;
+    logic [NumSensors-1:0]                nack_d;
+    logic [NumSensors-1:0][ CounterW-1:0] nack_count_q;
+    logic                                 bus_status_write;
+    logic                                 bus_stuck_q;
+    logic                                 bus_stuck_d;
+    logic [  CounterW-1:0]                bus_clear_count_q;
+    logic [  CounterW-1:0]                bus_stuck_count_q;
 
     // DEVICE_ADDR: a shadow like the init table, merged under the strobes; any strobed write
     // marks its sensor for a restart at the next apply, also one that leaves the value as it was.
@@ -898,7 +902,10 @@ module ivory_csr
       end
     end
 
-    assign dev_addr_o = dev_addr_active_q;
+    assign dev_addr_o  = dev_addr_active_q;
+    assign table_marks = table_write | dev_addr_mark;
+    assign status_word = status_word_spi | status_word_i2c;
+    assign irq_events  = irq_set | irq_set_i2c;
 
     always_comb begin
       irq_set_i2c = '0;
@@ -937,16 +944,19 @@ module ivory_csr
         default: ;
       endcase
     end
+
+    // The SPI map's registers read zero in read_word_i2c, the I2C additions in read_word_spi.
+    assign read_word = read_word_spi | read_word_i2c;
   end else begin : gen_spi_regs
     // The SPI map alone: the I2C registers, inputs and outputs are absent.
     logic unused_i2c;
 
     assign write_sel = write_sel_spi;
     assign read_sel = read_sel_spi;
-    assign dev_addr_mark = '0;
-    assign status_word_i2c = '0;
-    assign irq_set_i2c = '0;
-    assign read_word_i2c = '0;
+    assign table_marks = table_write;
+    assign status_word = status_word_spi;
+    assign irq_events = irq_set;
+    assign read_word = read_word_spi;
     assign dev_addr_o = '0;
     assign unused_i2c = ^{bus_clear_i, bus_stuck_i, scl_level_i, sda_level_i, I2C_TIMING_VALUE,
                           STRETCH_LIMIT_VALUE};
@@ -1000,12 +1010,23 @@ module ivory_csr
       12'h040,
       12'h044
   };
-  // Per-sensor blocks of 0x40 bytes from 0x100; words 0x00 .. 0x34 of a block are mapped.
+  // Added by the I2C map (doc/accel_i2c.rst, section 6): BUS_STATUS, BUS_CLEAR_COUNT,
+  // BUS_STUCK_COUNT, I2C_TIMING, STRETCH_LIMIT.
+  localparam logic [AxilAddrW-1:0] SpecI2cGlobalRegs[5] = '{
+      12'h030,
+      12'h034,
+      12'h038,
+      12'h03C,
+      12'h048
+  };
+  // Per-sensor blocks of 0x40 bytes from 0x100; words 0x00 .. 0x34 of a block are mapped,
+  // and in the I2C map also DEVICE_ADDR (0x38) and NACK_COUNT (0x3C): the whole block.
   localparam int unsigned SpecFirstBlock = 'h100 / 'h40;
-  localparam int unsigned SpecWordsPerBlock = ('h34 / 4) + 1;
+  localparam int unsigned SpecWordsPerBlock = I2C_REGS ? ('h3C / 4) + 1 : ('h34 / 4) + 1;
 
-  // Mapped addresses of the register map (specification, section 10), by word address
-  // (the byte address without addr[1:0], which the map ignores).
+  // Mapped addresses of the register map (specification, section 10; with I2C_REGS also the
+  // I2C block's section 6), by word address (the byte address without addr[1:0], which the
+  // map ignores).
   function automatic logic spec_mapped(logic [AxilAddrW-1:2] word_index);
     logic [AxilAddrW-1:0] word_addr;
     int unsigned block;
@@ -1020,6 +1041,11 @@ module ivory_csr
         mapped = 1'b1;
       end
     end
+    for (int index = 0; index < 5; index++) begin
+      if (I2C_REGS && word_addr == SpecI2cGlobalRegs[index]) begin
+        mapped = 1'b1;
+      end
+    end
     if (block >= SpecFirstBlock && block < SpecFirstBlock + NumSensors
         && word_in_block < SpecWordsPerBlock) begin
       mapped = 1'b1;
@@ -1027,32 +1053,33 @@ module ivory_csr
     return mapped;
   endfunction
 
-  logic                  aw_handshake;
-  logic                  w_handshake;
-  logic                  b_handshake;
-  logic                  ar_handshake;
-  logic                  r_handshake;
-  logic [           1:0] aw_open_q;
-  logic [           1:0] w_open_q;
-  logic [           1:0] ar_open_q;
-  logic [ AxilAddrW-1:2] aw_word_seen_q;
-  logic [ AxilAddrW-1:2] ar_word_seen_q;
-  logic                  aw_mapped;
-  logic                  ar_mapped;
-  logic [           1:0] bresp_expected;
-  logic [           1:0] rresp_expected;
-  logic                  b_stalled_q;
-  logic                  r_stalled_q;
-  logic [           1:0] bresp_past_q;
-  logic [           1:0] rresp_past_q;
-  logic [ AxilDataW-1:0] rdata_past_q;
-  logic                  apply_ack_past_q;
+  logic                                aw_handshake;
+  logic                                w_handshake;
+  logic                                b_handshake;
+  logic                                ar_handshake;
+  logic                                r_handshake;
+  logic [           1:0]               aw_open_q;
+  logic [           1:0]               w_open_q;
+  logic [           1:0]               ar_open_q;
+  logic [ AxilAddrW-1:2]               aw_word_seen_q;
+  logic [ AxilAddrW-1:2]               ar_word_seen_q;
+  logic                                aw_mapped;
+  logic                                ar_mapped;
+  logic [           1:0]               bresp_expected;
+  logic [           1:0]               rresp_expected;
+  logic                                b_stalled_q;
+  logic                                r_stalled_q;
+  logic [           1:0]               bresp_past_q;
+  logic [           1:0]               rresp_past_q;
+  logic [ AxilDataW-1:0]               rdata_past_q;
+  logic                                apply_ack_past_q;
   // The last-cycle copies below hold a cycle out of reset.
-  logic                  past_valid_q;
-  logic                  bvalid_past_q;
+  logic                                past_valid_q;
+  logic                                bvalid_past_q;
   // The B of a write to REINIT comes up in this cycle.
-  logic                  reinit_answered;
-  cfg_t [NumSensors-1:0] sensor_cfg_past_q;
+  logic                                reinit_answered;
+  cfg_t [NumSensors-1:0]               sensor_cfg_past_q;
+  logic [NumSensors-1:0][DevAddrW-1:0] dev_addr_past_q;
 
   assign aw_handshake = axil_req_i.awvalid && axil_rsp_o.awready;
   assign w_handshake = axil_req_i.wvalid && axil_rsp_o.wready;
@@ -1082,6 +1109,7 @@ module ivory_csr
       past_valid_q <= 1'b0;
       bvalid_past_q <= 1'b0;
       sensor_cfg_past_q <= '0;
+      dev_addr_past_q <= '0;
     end else begin
       aw_open_q <= aw_open_q + 2'(aw_handshake) - 2'(b_handshake);
       w_open_q  <= w_open_q + 2'(w_handshake) - 2'(b_handshake);
@@ -1101,6 +1129,7 @@ module ivory_csr
       past_valid_q <= 1'b1;
       bvalid_past_q <= axil_rsp_o.bvalid;
       sensor_cfg_past_q <= sensor_cfg_o;
+      dev_addr_past_q <= dev_addr_o;
     end
   end
 
@@ -1121,6 +1150,8 @@ module ivory_csr
       unmapped_read_zero_f : assert (!axil_rsp_o.rvalid || ar_mapped || axil_rsp_o.rdata == '0);
       config_only_at_apply_f :
       assert (!past_valid_q || apply_ack_past_q || sensor_cfg_o == sensor_cfg_past_q);
+      dev_addr_only_at_apply_f :
+      assert (!past_valid_q || apply_ack_past_q || dev_addr_o == dev_addr_past_q);
     end
   end
 
@@ -1201,6 +1232,12 @@ module ivory_csr
       1'b1 |=> !(past_valid_q && !apply_ack_past_q) || (sensor_cfg_o == sensor_cfg_past_q))
   else $error("ivory_csr: sensor_cfg_o changed outside an apply");
 
+  // DEVICE_ADDR likewise (zeros throughout without I2C_REGS).
+  dev_addr_only_at_apply_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> !(past_valid_q && !apply_ack_past_q) || (dev_addr_o == dev_addr_past_q))
+  else $error("ivory_csr: dev_addr_o changed outside an apply");
+
   // Antecedents of the implications above, and both channel orders of a write.
   b_stalled_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) b_stalled_q);
@@ -1224,6 +1261,86 @@ module ivory_csr
   cover property (@(posedge clk_i) disable iff (!rst_ni) apply_ack_i);
   restart_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) restart_o != '0);
+
+  // The I2C additions: sticky bits, counters and IRQ bits follow their events; a DEVICE_ADDR
+  // write marks its sensor for a restart at the next apply.
+  if (I2C_REGS) begin : gen_i2c_checks
+    bus_stuck_sticky_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bus_stuck_i |=> gen_i2c_regs.bus_stuck_q && irq_status_q[gen_i2c_regs.IrqBusStuckI2c])
+    else $error("ivory_csr: BUS_STUCK not recorded in BUS_STATUS and IRQ_STATUS");
+
+    bus_clear_irq_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bus_clear_i |=> irq_status_q[gen_i2c_regs.IrqBusClearI2c])
+    else $error("ivory_csr: bus clear not recorded in IRQ_STATUS");
+
+    // Each counter moves by one exactly in the cycle after its event.
+    bus_stuck_count_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        1'b1 |=> gen_i2c_regs.bus_stuck_count_q
+        == $past(
+        gen_i2c_regs.bus_stuck_count_q
+    ) + CounterW'($past(
+        bus_stuck_i
+    )))
+    else $error("ivory_csr: BUS_STUCK_COUNT does not count bus_stuck_i");
+
+    bus_clear_count_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        1'b1 |=> gen_i2c_regs.bus_clear_count_q
+        == $past(
+        gen_i2c_regs.bus_clear_count_q
+    ) + CounterW'($past(
+        bus_clear_i
+    )))
+    else $error("ivory_csr: BUS_CLEAR_COUNT does not count bus_clear_i");
+
+    for (genvar s = 0; s < NumSensors; s++) begin : gen_sensor
+      nack_sticky_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          gen_i2c_regs.nack_event[s] |=> gen_i2c_regs.nack_q[s]
+          && irq_status_q[gen_i2c_regs.IrqNackI2c])
+      else $error("ivory_csr: NACK of sensor %0d not recorded in STATUS and IRQ_STATUS", s);
+
+      nack_count_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          1'b1 |=> gen_i2c_regs.nack_count_q[s]
+          == $past(
+          gen_i2c_regs.nack_count_q[s]
+      ) + CounterW'($past(
+          gen_i2c_regs.nack_event[s]
+      )))
+      else $error("ivory_csr: NACK_COUNT of sensor %0d does not count its NACK events", s);
+
+      dev_addr_marks_restart_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          gen_i2c_regs.dev_addr_mark[s] |=> table_written_q[s])
+      else $error("ivory_csr: DEVICE_ADDR write of sensor %0d not marked for a restart", s);
+
+      // Only a write to this sensor's DEVICE_ADDR changes its shadow.
+      dev_addr_shadow_write_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !gen_i2c_regs.dev_addr_write[s]
+          |=> gen_i2c_regs.dev_addr_shadow_q[s] == $past(
+          gen_i2c_regs.dev_addr_shadow_q[s]
+      ))
+      else $error("ivory_csr: DEVICE_ADDR shadow of sensor %0d changed without a write", s);
+
+      nack_event_c :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) gen_i2c_regs.nack_event[s]);
+      dev_addr_mark_c :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) gen_i2c_regs.dev_addr_mark[s]);
+    end
+
+    bus_stuck_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) bus_stuck_i);
+    bus_clear_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) bus_clear_i);
+    dev_addr_applied_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        past_valid_q && apply_ack_past_q && dev_addr_o != dev_addr_past_q);
+  end
 `endif
   // verilator lint_on SYNCASYNCNET
 `endif

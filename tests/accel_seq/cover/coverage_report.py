@@ -38,6 +38,7 @@ COVER_ANY = re.compile(r"\bcover\s+property\b")
 COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.DOTALL)
 FUNCTION_SELECTOR = re.compile(r"^function (\w+)$")
 ARM_SELECTOR = re.compile(r"^arm (.+)$")
+GENERATE_SELECTOR = re.compile(r"^generate (\w+)$")
 
 
 def repo_relative(path: str) -> str:
@@ -167,6 +168,35 @@ def arm_lines(text: str, header: str) -> set[int]:
     return set()
 
 
+def generate_lines(text: str, name: str) -> set[int]:
+    """The lines of the one generate block labelled `name` (`begin : name`), to its matching end."""
+    lines = text.splitlines()
+    starts = [index for index, line in enumerate(lines)
+              if re.search(rf"\bbegin\s*:\s*{name}\b", line.split("//", 1)[0])]
+    if len(starts) != 1:
+        return set()
+    depth = 0
+    for index in range(starts[0], len(lines)):
+        code = lines[index].split("//", 1)[0]
+        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if depth <= 0:
+            return set(range(starts[0] + 1, index + 2))
+    return set()
+
+
+def unbuilt_blocks(errors: list[str]) -> dict[str, set[int]]:
+    """Per RTL file, the lines of the generate blocks that exclusions.txt names as never
+    elaborated by the SPI suite ("generate NAME"): their cover properties are not expected."""
+    result: dict[str, set[int]] = defaultdict(set)
+    for pattern, selector, _reason, _number in read_exclusions(errors):
+        block = GENERATE_SELECTOR.match(selector)
+        if not block:
+            continue
+        for unit in sorted(REPO_ROOT.glob(pattern)):
+            result[str(unit.relative_to(REPO_ROOT))] |= generate_lines(unit.read_text(), block.group(1))
+    return result
+
+
 def read_exclusions(errors: list[str]) -> list[tuple[str, str, str, int]]:
     """Entries (file pattern, selector, reason, line number): selector is the synthesis rule,
     "function NAME", "arm FIRST LINE", or the exact text of the source lines to drop."""
@@ -196,6 +226,13 @@ def excluded_lines(units: list[str], errors: list[str]) -> dict[str, set[int]]:
             text = (REPO_ROOT / unit).read_text()
             if selector == SYNTHESIS_RULE:
                 result[unit] |= synthesis_excluded_lines(text)
+                continue
+            block = GENERATE_SELECTOR.match(selector)
+            if block:
+                body = generate_lines(text, block.group(1))
+                if not body:
+                    errors.append(f"{EXCLUSIONS.name}:{number}: {unit} has no generate block {block.group(1)}")
+                result[unit] |= body
                 continue
             arm = ARM_SELECTOR.match(selector)
             if arm:
@@ -227,9 +264,11 @@ def figure(hit: int, total: int) -> str:
     return f"{hit:5}/{total:<5} {percent(hit, total):5.1f} %" if total else f"{'0/0':>11}   n/a  "
 
 
-def expected_covers() -> dict[tuple[str, str], int]:
-    """Every cover property in the RTL and the checkers: (file, label or "line N") -> line of `cover`."""
+def expected_covers(errors: list[str]) -> dict[tuple[str, str], int]:
+    """Every cover property in the RTL and the checkers: (file, label or "line N") -> line of `cover`.
+    Left out: covers under `ifdef FORMAL, and those of the generate blocks exclusions.txt names."""
     expected = {}
+    unbuilt = unbuilt_blocks(errors)
     sources = sorted(COVER_DIR.glob("*.sv"))
     for pattern in UNIT_GLOBS:
         sources += sorted(REPO_ROOT.glob(pattern))
@@ -244,7 +283,7 @@ def expected_covers() -> dict[tuple[str, str], int]:
         formal_only = left_out_lines(text, "FORMAL", defined=False)
         for match in COVER_ANY.finditer(text):
             line = text.count("\n", 0, match.end()) + 1
-            if line not in formal_only:
+            if line not in formal_only and line not in unbuilt.get(relative, set()):
                 expected[(relative, labels.get(line, f"line {line}"))] = line
     return expected
 
@@ -345,7 +384,7 @@ def main(argv: list[str]) -> int:
         key = (point["file"], name)
         hits[key] += point["count"]
         lines_of[key] = int(point["l"])
-    expected = expected_covers()
+    expected = expected_covers(errors)
     print()
     print(f"{'cover point':72} {'hits':>10}")
     shown = set()
