@@ -760,7 +760,8 @@ module ivory_csr
   if (I2C_REGS) begin : gen_i2c_regs
     // The I2C map's additions (doc/accel_i2c.rst, section 6), the values of
     // ivory_accel_i2c_pkg. This unit does not import that package, so that the SPI block's
-    // file lists stay as they are; formal_csr_i2c proves the decode against the map.
+    // file lists stay as they are; formal_csr_i2c checks these copies against the package
+    // and proves the decode against the map of the assertion section.
     localparam logic [AxilAddrW-1:0] RegBusStatusI2c = 12'h030;
     localparam logic [AxilAddrW-1:0] RegBusClearCountI2c = 12'h034;
     localparam logic [AxilAddrW-1:0] RegBusStuckCountI2c = 12'h038;
@@ -780,7 +781,6 @@ module ivory_csr
     localparam logic [DevAddrW-1:0] DevAddrEvenI2c = 7'h53;
     localparam logic [DevAddrW-1:0] DevAddrOddI2c = 7'h1D;
     localparam int unsigned SlotsPerAddrPair = 2;
-
 
     // The SPI map's decode, and the I2C additions in the words it leaves unmapped.
     function automatic reg_decode_t decode_address_i2c(logic [AxilAddrW-1:EntryShift] word_index,

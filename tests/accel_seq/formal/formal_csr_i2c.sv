@@ -74,6 +74,34 @@ module formal_csr_i2c
   // verilator lint_on PROCASSINIT
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
+  // The register block keeps its own copies of the I2C map's constants: they are the
+  // package's.
+  always_comb begin
+    offsets_f :
+    assert (u_csr.gen_i2c_regs.RegBusStatusI2c == RegBusStatus
+        && u_csr.gen_i2c_regs.RegBusClearCountI2c == RegBusClearCount
+        && u_csr.gen_i2c_regs.RegBusStuckCountI2c == RegBusStuckCount
+        && u_csr.gen_i2c_regs.RegI2cTimingI2c == RegI2cTiming
+        && u_csr.gen_i2c_regs.RegStretchLimitI2c == RegStretchLimit
+        && u_csr.gen_i2c_regs.SensDeviceAddrI2c == SensDeviceAddr
+        && u_csr.gen_i2c_regs.SensNackCountI2c == SensNackCount);
+    fields_f :
+    assert (u_csr.gen_i2c_regs.BusStatusStuckI2c == BusStatusStuck
+        && u_csr.gen_i2c_regs.BusStatusSclI2c == BusStatusScl
+        && u_csr.gen_i2c_regs.BusStatusSdaI2c == BusStatusSda
+        && u_csr.gen_i2c_regs.StatusNackI2c == StatusNack
+        && u_csr.gen_i2c_regs.IrqNackI2c == IrqNack
+        && u_csr.gen_i2c_regs.IrqBusClearI2c == IrqBusClear
+        && u_csr.gen_i2c_regs.IrqBusStuckI2c == IrqBusStuck
+        && u_csr.IrqCountI2cMap == IrqCountI2c);
+    dev_addr_reset_f :
+    assert (u_csr.gen_i2c_regs.DevAddrEvenI2c == default_dev_addr(
+        0
+    ) && u_csr.gen_i2c_regs.DevAddrOddI2c == default_dev_addr(
+        1
+    ) && u_csr.DevAddrW == I2cAddrW);
+  end
+
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
