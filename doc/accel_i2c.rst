@@ -451,7 +451,8 @@ Details of the additions:
 - **Counters** (BUS_CLEAR_COUNT, BUS_STUCK_COUNT, NACK_COUNT): 32 bits, wrap, one count
   per event pulse; NACK_COUNT counts the sensor's NACKed transfers (address or data NACK).
 - **BUS_STATUS levels**: SCL and SDA as synchronized by the engine, sampled in the cycle
-  that accepts the read address.
+  that accepts the read address. The reset value 0 is that of BUS_STUCK; on an idle bus
+  (both lines high) BUS_STATUS reads 0x300.
 - Writes to the read-only additions answer OKAY and change nothing; the holes that stay
   (0x01C, 0x04C .. 0x0FC, sensors at or above N, above the last sensor block) answer
   SLVERR, read zero and change nothing.
