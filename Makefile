@@ -275,27 +275,6 @@ mutants:
 	@$(call need,verilator)
 	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
-# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
-I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
-I2C_TOP      := ivory_i2c_engine
-
-.PHONY: lint-i2c elab-i2c
-
-lint-i2c:
-	@$(call need,verilator)
-	@$(call need,slang)
-	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
-	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
-
-elab-i2c:
-	@$(call need,yosys)
-	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/$(I2C_TOP).log; \
-	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
-	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
-	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
-	  || { tail -n 40 $$log; exit 1; }
-
 # ---- I2C bit engine test tops (tests/accel_i2c/wrappers/): Verilator and slang lint ----
 # Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.
 I2C_TB_FILELIST := rtl/accel_i2c/accel_i2c.f
@@ -315,4 +294,26 @@ lint-i2c-tb:
 	  verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags; \
 	  echo "slang -Werror $$files $$wrapper --top $$top $$gflags"; \
 	  slang -Werror $$files $$wrapper --top $$top $$gflags; \
+	done
+
+# ---- Register block in the I2C map (ivory_csr with I2C_REGS): Verilator and slang lint of its
+# test top tests/accel_i2c/wrappers/tb_i2c_csr.sv, as top:PARAM=VALUE,... (top: alone for its
+# defaults). lint-i2c runs it.
+I2C_CSR_SOURCES := rtl/accel_seq/ivory_accel_pkg.sv rtl/accel_i2c/ivory_accel_i2c_pkg.sv \
+  rtl/accel_seq/ivory_csr.sv
+I2C_CSR_BUILDS := tb_i2c_csr: tb_i2c_csr:NUM_SENSORS=1 tb_i2c_csr:NUM_SENSORS=8
+
+.PHONY: lint-i2c-csr
+lint-i2c: lint-i2c-csr
+
+lint-i2c-csr:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for build in $(I2C_CSR_BUILDS); do \
+	  top=$${build%%:*}; wrapper=tests/accel_i2c/wrappers/$$top.sv; params=$${build#*:}; \
+	  gflags=$$(test -z "$$params" || echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall $(I2C_CSR_SOURCES) $$wrapper --top-module $$top $$gflags"; \
+	  verilator --lint-only -Wall $(I2C_CSR_SOURCES) $$wrapper --top-module $$top $$gflags; \
+	  echo "slang -Werror $(I2C_CSR_SOURCES) $$wrapper --top $$top $$gflags"; \
+	  slang -Werror $(I2C_CSR_SOURCES) $$wrapper --top $$top $$gflags; \
 	done
