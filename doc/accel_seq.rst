@@ -636,6 +636,7 @@ RUN to INIT (REINIT, apply)                    run_to_init_restart_c        test
 RUN to DISABLED (enable off)                   run_to_disabled_c            test_top_registers.py
 POLL to RUN (INT low glitch_cycles)            poll_to_run_c                test_top_faults.py
 POLL to INIT (REINIT)                          poll_to_init_c               test_top_state_edges.py
+POLL to INIT (watchdog, poll read held)         --                           test_sensor_ctrl_poll_stale.py (unit)
 POLL to DISABLED (enable off)                  poll_to_disabled_c           test_top_state_edges.py
 FAILED to INIT (REINIT)                        failed_to_init_c             test_top_faults.py
 FAILED to DISABLED (enable off)                failed_to_disabled_c         test_top_state_edges.py
@@ -664,6 +665,31 @@ property never hit or never built, and on a run without a coverage file. Code in
 ```ifndef SYNTHESIS`` is not counted; every other exclusion is a line with its reason in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
 configuration builds has no coverage points at all and so does not show in the figures.
+
+Measured by ``make coverage COV_PYTEST_ARGS="-n 4"`` (53 tests, 47 simulation runs merged):
+
+=====================================  ===============  ===============
+unit                                   lines            branches
+=====================================  ===============  ===============
+``ivory_csr``                          281/281 100.0 %  110/110 100.0 %
+``ivory_frame_builder``                26/26 100.0 %    4/4 100.0 %
+``ivory_int_qualifier``                23/23 100.0 %    8/8 100.0 %
+``ivory_scheduler``                    75/75 100.0 %    20/20 100.0 %
+``ivory_sensor_ctrl``                  244/244 100.0 %  70/71 98.6 %
+``ivory_spi3w_engine``                 87/94 92.6 %     34/35 97.1 %
+``ivory_stream_fifo``                  85/85 100.0 %    22/22 100.0 %
+``ivory_timebase``                     7/7 100.0 %      2/2 100.0 %
+``ivory_ram_1r1w`` (common)            6/6 100.0 %      4/4 100.0 %
+``ivory_reset_sync`` (common)          1/1 100.0 %      2/2 100.0 %
+``ivory_sync_cell`` (common)           7/7 100.0 %      2/2 100.0 %
+total                                  842/849 99.2 %   278/280 99.3 %
+=====================================  ===============  ===============
+
+The package and ``ivory_accel_seq`` (wiring only) have no points. Every cover property was
+hit: the 36 of the checkers (test plan above) and the 73 of the RTL's assertion sections.
+Not hit: the engine's default state arm (seven lines, one case item), which only an upset
+state register reaches and which stays counted; and the controller's POLL_PERIOD = 0 arm
+(``?:``), which section 10 does not define and no test writes.
 
 14.1 Formal properties
 ----------------------
@@ -792,6 +818,13 @@ no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
      - pdr. A free AXI4-Lite master (no protocol assumption), free status and events;
        ``apply_ack`` only while ``apply_req_o`` is high (section 9).
      - default (N = 4)
+
+``make formal`` also fails a proof whose prepared model holds no assertion, and prints the
+number each proof checked. Measured by ``make formal FORMAL_JOBS=3``: seven proofs (the six
+above and ``formal_csr_i2c``, the register block's I2C map, specified with the I2C
+accelerometer sequencer), all PASS in prove mode, in 26 s; the longest are ``formal_csr``
+(pdr, 15 assertions, 25 s) and ``formal_stream_fifo`` (k-induction depth 4, 19 assertions,
+22 s).
 
 14.3 Mutation testing
 ---------------------
