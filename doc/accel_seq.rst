@@ -845,12 +845,18 @@ poll read) with a POLL_PERIOD just over ``watchdog_cycles``, and kills it.
 
 A fault is killed when its test fails by a failed check, an assertion or the bench's cycle
 watchdog; a build error or a wall-clock time-out is no kill, and every test used must pass on
-the unmutated design first. The target fails on any row that is neither killed nor waived
-(at most two, each with its reason in the table). Measured by ``make mutants``: 29 of 30
-killed, one waived as equivalent (a default of the POLL_PERIOD read-modify-write that every
-POLL_PERIOD write overwrites); 1,427 s with ``MUTANT_JOBS=3`` on a shared 8-core machine
-(load average about 40), the baseline runs of the nine tests used included. A run with
-eight jobs on an idle machine has not been measured.
+the unmutated design first. A row marked equivalent is not simulated: eqy proves the
+mutated unit equivalent to the unmutated one (default configuration, the synthesis view
+without the assertion sections, the whole unit as one partition proved by SAT), and the row
+fails unless the proof passes. The target fails on any row that is neither killed, proved
+equivalent nor waived (at most two, each with its reason in the table).
+
+Measured by ``make mutants MUTANT_JOBS=4`` on a shared 8-core machine (load average about
+19): 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write that
+every POLL_PERIOD write overwrites, proved equivalent by eqy in 114 s; none waived; 318 s in
+all, the baseline runs of the nine tests used included. As a check that the eqy set-up can
+fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
+minute. A run with eight jobs on an idle machine has not been measured.
 
 15. Known issues
 ================

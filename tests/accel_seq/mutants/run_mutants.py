@@ -3,8 +3,10 @@ run the one test named for it, which must fail by a check, an assertion or its w
 
 `run_mutants.py candidates` lists the lines faults are drawn from (file:line:text).
 `run_mutants.py [--jobs N] [--only ID,...]` runs the table; it fails on any row that is
-neither killed nor waived, on a fault that does not apply or does not build, and on a test
-that does not pass on the unmutated design.
+neither killed, proved equivalent nor waived, on a fault that does not apply or does not
+build, and on a test that does not pass on the unmutated design. A row whose verdict reads
+"equivalent: <reason>" is not simulated: eqy must prove the mutated unit equivalent to the
+unmutated one (default configuration, synthesis view), or the row fails.
 """
 
 from __future__ import annotations
@@ -36,6 +38,29 @@ KILL_PATTERNS = ("cocotb tests did not pass", "simulation failed")
 # A failed concurrent assertion stops Verilator at once, sometimes before cocotb writes its
 # results; the simulator's own message then tells the kill.
 ASSERTION_FAILED = re.compile(r"%Error: (\S+:\d+: Assertion failed in .*)")
+EQUIVALENT = "equivalent: "
+WAIVED = "waived: "
+# eqy's last lines when every partition is proved.
+EQY_PROVED = "Successfully proved designs equivalent"
+EQY_TIMEOUT_S = 1800
+PACKAGE = Path("rtl") / "accel_seq" / "ivory_accel_pkg.sv"
+# One partition for the whole unit (merge *): eqy's default of one partition per matched net
+# spends far longer starting provers than proving (about 3,000 of them for ivory_csr).
+EQY_CONFIG = """[gold]
+read_slang {gold_pkg} {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang {gate_pkg} {gate} --top {top}
+prep -top {top}
+
+[partition *]
+merge *
+
+[strategy sat]
+use sat
+depth 1
+"""
 
 # ---------------------------------------------------------------------------------------------
 # Candidate lines
@@ -149,8 +174,9 @@ def read_table() -> list[dict[str, str]]:
         row = dict(zip(COLUMNS, fields))
         if row["class"] not in ("control", "data"):
             raise SystemExit(f"{TABLE}:{number}: class must be control or data")
-        if row["verdict"] != "kill" and not row["verdict"].startswith("waived: "):
-            raise SystemExit(f"{TABLE}:{number}: verdict must be kill or 'waived: <reason>'")
+        if row["verdict"] != "kill" and not row["verdict"].startswith((WAIVED, EQUIVALENT)):
+            raise SystemExit(f"{TABLE}:{number}: verdict must be kill, '{EQUIVALENT}<reason>' or"
+                             f" '{WAIVED}<reason>'")
         if row["old"] == row["new"]:
             raise SystemExit(f"{TABLE}:{number}: new text equals old text")
         rows.append(row)
@@ -224,11 +250,37 @@ def plant(row: dict[str, str]) -> tuple[Path, str]:
     return rtl_dir, ""
 
 
+def prove_equivalent(row: dict[str, str], rtl_dir: Path) -> tuple[str, str]:
+    """eqy on the row's unit: the unmutated file (gold) against the mutated copy (gate)."""
+    work = rtl_dir.parent
+    relative = Path(row["file"]).relative_to("rtl")
+    config = work / "equivalence.eqy"
+    config.write_text(EQY_CONFIG.format(
+        gold_pkg=REPO / PACKAGE, gold=REPO / row["file"], gate_pkg=rtl_dir / PACKAGE.relative_to("rtl"),
+        gate=rtl_dir / relative, top=relative.stem))
+    log_file = work / "eqy.log"
+    start = time.monotonic()
+    env = dict(os.environ, TMPDIR="/tmp")
+    with open(log_file, "w") as log:
+        try:
+            result = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(config)], cwd=work, env=env,
+                                    stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=EQY_TIMEOUT_S, check=False, start_new_session=True)
+        except subprocess.TimeoutExpired:
+            return "not proved", f"eqy time-out after {EQY_TIMEOUT_S} s ({log_file})"
+    seconds = time.monotonic() - start
+    if result.returncode == 0 and EQY_PROVED in log_file.read_text(errors="replace"):
+        return "equivalent", f"eqy proved {relative.stem} equivalent in {seconds:.0f} s ({log_file})"
+    return "not proved", f"eqy rc {result.returncode} after {seconds:.0f} s ({log_file})"
+
+
 def run_mutant(row: dict[str, str], baseline_s: float) -> tuple[str, str]:
-    """Returns (verdict, detail): killed, survived, or no kill with its reason."""
+    """Returns (verdict, detail): killed, survived, equivalent, or no kill with its reason."""
     rtl_dir, error = plant(row)
     if error:
         return "bad row", error
+    if row["verdict"].startswith(EQUIVALENT):
+        return prove_equivalent(row, rtl_dir)
     error = lint_copy(rtl_dir, rtl_dir.parent)
     if error:
         return "no build", error.splitlines()[0]
@@ -260,6 +312,9 @@ def main() -> int:
         print("run_mutants: verilator is not on PATH", file=sys.stderr)
         return 1
     rows = read_table()
+    if any(row["verdict"].startswith(EQUIVALENT) for row in rows) and shutil.which("eqy") is None:
+        print("run_mutants: eqy is not on PATH (the table has rows to prove equivalent)", file=sys.stderr)
+        return 1
     classes = [row["class"] for row in rows]
     if len(rows) != ROWS or classes.count("control") != ROWS // 2:
         print(f"run_mutants: the table must hold {ROWS} rows, half of them control", file=sys.stderr)
@@ -287,21 +342,22 @@ def main() -> int:
         print(f"run_mutants: {len(failed_baseline)} tests fail on the unmutated design")
         return 1
 
-    # Longest tests first, so the slowest one does not start last.
-    rows.sort(key=lambda row: -baseline[row["test"]][1])
+    # Longest first, so the slowest one does not start last; an eqy proof takes minutes.
+    rows.sort(key=lambda row: (not row["verdict"].startswith(EQUIVALENT), -baseline[row["test"]][1]))
     with ThreadPoolExecutor(jobs) as pool:
         results = list(pool.map(lambda row: run_mutant(row, baseline[row["test"]][1]), rows))
 
     failures = 0
     counts: dict[str, int] = {}
     for row, (verdict, detail) in sorted(zip(rows, results), key=lambda item: item[0]["id"]):
-        waived = row["verdict"].startswith("waived: ")
-        ok = verdict == "killed" or (waived and verdict in ("survived", "no kill"))
+        waived = row["verdict"].startswith(WAIVED)
+        proved = row["verdict"].startswith(EQUIVALENT) and verdict == "equivalent"
+        ok = verdict == "killed" or proved or (waived and verdict in ("survived", "no kill"))
         failures += not ok
         counts[verdict] = counts.get(verdict, 0) + 1
-        note = f" [{row['verdict']}]" if waived else ""
+        note = f" [{row['verdict']}]" if row["verdict"] != "kill" else ""
         print(f"{row['id']:4} {row['class']:7} {verdict:8} {row['test']}: {detail}{note}")
-    waivers = sum(row["verdict"].startswith("waived: ") for row in rows)
+    waivers = sum(row["verdict"].startswith(WAIVED) for row in rows)
     summary = ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items()))
     print(f"mutants: {len(rows)} run, {summary}; {waivers} waived in the table; "
           f"{time.monotonic() - start:.0f} s with {jobs} jobs")
