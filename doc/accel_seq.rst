@@ -666,7 +666,8 @@ property never hit or never built, and on a run without a coverage file. Code in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
 configuration builds has no coverage points at all and so does not show in the figures.
 
-Measured by ``make coverage COV_PYTEST_ARGS="-n 4"`` (53 tests, 47 simulation runs merged):
+Measured by ``make coverage COV_PYTEST_ARGS="-n 4"`` (53 tests, 47 simulation runs merged,
+447 s):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
@@ -857,6 +858,23 @@ every POLL_PERIOD write overwrites, proved equivalent by eqy in 114 s; none waiv
 all, the baseline runs of the nine tests used included. As a check that the eqy set-up can
 fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
 minute. A run with eight jobs on an idle machine has not been measured.
+
+14.4 Run times
+--------------
+
+Wall clock of the closure targets, each measured once on the shared 8-core machine that also
+ran other builds (load average 15 to 30), on the same RTL:
+
+========================================  ==========  ============================================
+target                                    wall time   notes
+========================================  ==========  ============================================
+``make formal FORMAL_JOBS=3``             26 s        seven proofs, three at a time
+``make coverage COV_PYTEST_ARGS="-n 4"``  447 s       lint of the cover checkers, 53 tests, report
+``make mutants MUTANT_JOBS=4``            318 s       nine baseline runs, 29 simulations, one eqy
+========================================  ==========  ============================================
+
+The Verilator builds take most of the coverage and mutant time (each mutant is a fresh build
+of its test's top). Runs with eight jobs on an idle machine have not been measured.
 
 15. Known issues
 ================
