@@ -82,8 +82,8 @@ parameter ``CFG``. Out-of-range values stop elaboration.
 field                  default   legal range             meaning
 =====================  ========  ======================  =======================================
 ``num_sensors``        2         1 .. 8                  sensor slots on the bus
-``scl_low_cycles``     75        65 .. 183               L: SCL low phase (1.5 us)
-``scl_high_cycles``    50        >= 30                   Hc: SCL high phase, counted from SCL
+``scl_low_cycles``     75        75 .. 115               L: SCL low phase (1.5 us)
+``scl_high_cycles``    50        >= 45                   Hc: SCL high phase, counted from SCL
                                                          seen high (1.0 us)
 (both)                           L + Hc >= 125           SCL period at least 2.5 us (400 kHz)
 ``glitch_cycles``      8         >= 1                    high samples that qualify INT (160 ns)
@@ -94,9 +94,24 @@ field                  default   legal range             meaning
                                                          declared stuck
 =====================  ========  ======================  =======================================
 
-The limits on L and Hc are the Fast-mode minimums of the I2C-bus specification (t_LOW
-1.3 us = 65 cycles, t_HIGH 0.6 us = 30 cycles, f_SCL 400 kHz); the upper limit on L keeps
-the data hold time Q = floor(L / 4) cycles at or under 0.9 us (45 cycles).
+The limits keep every figure of the I2C-bus specification's Fast-mode table with margin
+for the line transitions (section 4.6 has the margins):
+
+==============  ======================================================================
+limit           why
+==============  ======================================================================
+L >= 75         t_LOW 1.3 us (65 cycles) counted between the master's own SCL edges,
+                with 200 ns for its own SCL fall; 75 is the default
+L <= 115        t_VD;DAT 0.9 us: SDA changes Q + 2 = floor(L / 4) + 2 cycles after
+                SCL falls, plus a 300 ns transition: at most 30 cycles + 300 ns
+Hc >= 45        t_HD;STA 0.6 us with a 300 ns SDA fall (START and Sr); t_HIGH,
+                t_SU;STA, t_SU;STO 0.6 us counted from SCL seen high
+L + Hc >= 125   f_SCL 400 kHz
+==============  ======================================================================
+
+A configuration outside them stops elaboration (``$error`` in ``ivory_i2c_engine``); the
+engine's review tests lint the test top with values just outside each range and with the
+range ends (``tests/accel_i2c/test_i2c_engine_review.py``).
 
 Named constants in the package: ``SyncStages`` = 2 (from the SPI package), ``I2cAddrW`` = 7,
 ``MaxAckBytes`` = 8, ``PollPeriodDefaultI2c`` = 62,500 cycles (800 Hz),
@@ -139,22 +154,27 @@ clock:
 
 ::
 
-   edge:       f          f+Q                      f+L          f+L+2                 f+L+2+Hc
-               |           |                        |             |                      |
+   edge:       f  f+2      f+Q+2                    f+L          f+L+2                 f+L+2+Hc
+               |   |         |                        |             |                      |
    SCL (wire) ‾\__________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\___
    SCL seen    ‾‾‾\____________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
-   SDA (mast.) ==========X==================================================================X==
-                          ^ master changes SDA             ^ released ^ high phase counted    ^ next
-                                                              SCL       from here, sample at  bit
-                                                                        high cycle S+1
+   SDA (mast.) ============X================================================================X==
+                   ^ Q cycles ^ master changes SDA         ^ released ^ high phase counted    ^ next
+                   counted      (20 after f)                  SCL       from here, sample at  bit
+                   from here                                            high cycle S+1
 
 - **Low phase**: the master pulls SCL low at edge f and releases it at edge f + L (the
   master's own count: nobody else can hold SCL high).
-- **Data change**: the master changes ``sda_oe`` at edge f + Q, a quarter of the low phase
-  after its falling edge, and at no other edge of a clock (START, Sr and STOP excepted,
-  section 4.3). For a bit the target sends and for the target's ACK slot it releases SDA
-  at f + Q; in its own ACK slot of a read it pulls SDA low there (ACK) or releases it
-  (NACK after the last byte).
+- **Data change**: counted from the first cycle in which the synchronized SCL reads low,
+  as the high phase is counted from SCL seen high: the master changes ``sda_oe`` at the
+  end of the Q-th cycle of the synchronizer output low, edge f + Q + 2 (f + 20) with a
+  line that follows the pad, and at no other edge of a clock (START, Sr and STOP
+  excepted, section 4.3). So the SDA hold after SCL falls covers the fall itself: SDA moves
+  at least Q + 1 cycles after the SCL pin crossed the input threshold, whatever the fall
+  time. Should SCL not read low by edge f + floor(L / 2) (a line far slower than the
+  Fast-mode 300 ns), SDA changes at that edge. For a bit the target sends and for the
+  target's ACK slot the master releases SDA there; in its own ACK slot of a read it pulls
+  SDA low there (ACK) or releases it (NACK after the last byte).
 - **High phase**: counted from the first cycle in which the synchronized SCL reads high.
   A target that holds SCL low (clock stretching) lengthens the low phase on the wire; the
   rise time of the line is absorbed the same way. The high phase lasts Hc cycles of the
@@ -182,21 +202,21 @@ P = L + Hc + ``SyncStages`` = 127 cycles (2.54 us, 393.7 kHz). Every count below
         t_HD;STA = Hc (50) cycles
 
    repeated START (after the register byte's ACK; a clock whose high phase ends in Sr):
-   edge:    f     f+Q            f+L   f+L+2          f+L+2+Hc        f+L+2+2Hc
+   edge:    f   f+Q+2            f+L   f+L+2          f+L+2+Hc        f+L+2+2Hc
    SCL  ‾‾‾\_____________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_____ ...
    SDA  ====X (released) ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_________________________ ...
                                      t_SU;STA = Hc+2  t_HD;STA = Hc
                                      (52) cycles      (50) cycles
 
    STOP (after the last ACK or NACK; a clock whose high phase ends in P):
-   edge:    f     f+Q            f+L   f+L+2          f+L+2+Hc = s
+   edge:    f   f+Q+2            f+L   f+L+2          f+L+2+Hc = s
    SCL  ‾‾‾\_____________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
    SDA  ====X______________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
                                      t_SU;STO = Hc+2   response at edge s, then t_BUF
                                      (52) cycles
 
-The master changes SDA while SCL is high only at these three conditions, and when it
-abandons a stuck bus (section 4.5).
+The master changes SDA while SCL is high only at these three conditions, at the START and
+STOP that end a bus clear, and when it abandons a stuck bus (section 4.5).
 
 4.4 Transfer lengths
 --------------------
@@ -242,11 +262,30 @@ anything else (SCL held low, lines moving)       wait; bus still not free ``stre
                                                  transfer
 ===============================================  ===========================================
 
-**Bus clear.** For a target left driving SDA low (a reset that cut its read, say): up to
-nine SCL clocks with SDA released, each with the timing of section 4.2. After each clock
-the master looks at the SDA sample; as soon as it reads high, a STOP follows, then the
-bus-free wait and the line check of the request. If SDA is still low after the ninth
-clock, no STOP is possible: the engine releases both lines and answers BUS_STUCK.
+**Bus clear.** For a target left driving SDA low (a reset that cut its read, say). The
+I2C-bus specification (section Bus clear) has the master send nine SCL clocks when SDA is
+stuck low, within which the device holding it lets go. The engine sends up to nine clocks
+with SDA released, each with the timing of section 4.2, and looks at the SDA sample of
+each. In the high phase where SDA first reads high it ends the clear at once, with SCL
+still high: a START at the end of the high phase (t_SU;STA = Hc + 2 cycles), held Hc
+cycles, then a STOP. No further SCL fall comes: a target that was sending would drive its
+next bit at that fall (a 0 holds SDA low again and blocks a STOP), and a receiver would
+take the clocks for a data byte. The START ends whatever transfer a target was in, the
+STOP leaves every target idle; the bus-free wait and the line check of the request
+follow. If SDA is still low after the ninth clock, no START or STOP is possible: the
+engine releases both lines and answers BUS_STUCK.
+
+::
+
+   bus clear, SDA first reads high in clock k (1 <= k <= 9):
+   edge:   f       f+L  f+L+2        f+L+2+Hc           f+L+2+2Hc
+   SCL  ‾‾\________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾ ...
+   SDA  __________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾ ...
+        target lets go   sampled     START (Hc + 2     STOP (Hc         line check,
+        in clock k       high        after SCL rose)   after START)     t_BUF, request
+
+A target cut while sending has at most nine bit slots left (its remaining bits and the
+master's ACK slot, where it releases SDA), so nine clocks free any ADXL345-class target.
 ``bus_clear_o`` pulses once when a bus clear starts (the bus-clear counter and IRQ).
 After reset the first request runs the check, so a target left driving SDA is freed
 before the first transfer.
@@ -259,40 +298,66 @@ so far, and goes to the bus-free wait. No STOP is sent on a stuck bus.
 4.6 Timing table
 ----------------
 
-Limits: I2C-bus specification, Fast-mode table, and the ADXL345 data sheet, I2C timing
-table (the same figures). "This design" is the default configuration; the cycle figures
-are those of a line that follows the pad within the cycle; on a real bus the rise time
-delays the synchronizer by its length and the rise of SCL is absorbed into the low phase.
-The synchronizer adds 2 cycles (40 ns) to every seen edge, 3 (60 ns) for an asynchronous
-edge in the worst case.
+Limits: I2C-bus specification, Fast-mode table and its notes, and the ADXL345 data sheet,
+I2C timing table and its notes (the same figures). "Default" is the default configuration
+with a line that follows the pad within the cycle. "Worst case" counts the transitions
+listed under the table and gives the figure at the range end of section 3 where it is
+smallest. The synchronizer adds 2 cycles (40 ns) to every seen edge, 3 (60 ns) for an
+asynchronous edge in the worst case. The figures are computed from the cycle counts; the
+bus monitor of the engine tests measures every one of them on the pins (``make test
+TEST=i2c_engine``, lines that follow the pad and 300 ns rise times).
 
-==============  ===================  ==========================  =========================================
-figure          Fast-mode limit      this design, cycles         ns, and how
-==============  ===================  ==========================  =========================================
-f_SCL           <= 400 kHz           P = L + Hc + 2 = 127        393.7 kHz; any stretch or rise time
-                                                                 only lowers it
-t_LOW           >= 1.3 us            L = 75                      1,500 between the master's own edges;
-                                                                 longer on the wire by the rise time
-t_HIGH          >= 0.6 us            Hc + 2 = 52                 1,040; at least Hc (1,000) after SCL is
-                                                                 seen high
-t_HD;STA        >= 0.6 us            Hc = 50                     1,000 (START and Sr)
-t_SU;STA        >= 0.6 us            Hc + 2 = 52                 1,040 (Sr: SCL high before SDA falls)
-t_SU;DAT        >= 100 ns            L - Q = 57                  1,140 before SCL is released; the SDA
-                                                                 rise time (<= 300 ns) comes off it
-t_HD;DAT        0 .. 0.9 us          Q = 18                      360 after the master pulls SCL low;
-                                                                 also above the 300 ns internal hold
-                                                                 the ADXL345 data sheet asks of a
-                                                                 transmitter
-t_SU;STO        >= 0.6 us            Hc + 2 = 52                 1,040
-t_BUF           >= 1.3 us            L + 3 = 78                  1,560; at least L (1,500) after SDA is
-                                                                 seen high
-t_r, t_f        <= 300 ns            --                          bus property (pull-up, load); the
-                                                                 engine tolerates any rise time
-sample point    --                   high cycle S + 1 = 26       SDA as it was 26 cycles after SCL was
-                                                                 released: mid-way through its 52
-target hold     <= 0.9 us            --                          a target's bit is sampled L + 26 = 101
-                                                                 cycles (2,020 ns) after SCL fell
-==============  ===================  ==========================  =========================================
+==============  ===========  ===================  ========  ==========================================
+figure          limit        cycles               default   worst case (ns)
+                                                  (ns)
+==============  ===========  ===================  ========  ==========================================
+f_SCL           <= 400 kHz   P = L + Hc + 2       127       393.7 kHz at L + Hc = 125; stretching and
+                             = 127                cycles    rise time only lower it
+t_LOW           >= 1.3 us    L = 75               1,500     1,300 at L = 75 with a 200 ns SCL fall of
+                                                            the master's own pull-down
+t_HIGH          >= 0.6 us    Hc + 2 = 52          1,040     920 at Hc = 45: Hc + 1 cycles after SCL
+                                                            crossed the input threshold
+t_HD;STA        >= 0.6 us    Hc = 50              1,000     600 at Hc = 45 with a 300 ns SDA fall
+                                                            (START, Sr)
+t_SU;STA        >= 0.6 us    Hc + 2 = 52          1,040     920 at Hc = 45, as t_HIGH (Sr and the bus
+                                                            clear's START)
+t_SU;DAT        >= 100 ns    L - Q - 2 = 55       1,100     500 at L = 75: a 300 ns SCL fall delays
+                                                            the change, a 300 ns SDA rise follows it
+t_HD;DAT,       <= 0.9 us    Q + 2 = 20           400       900 at L = 115 (Q = 28): Q + 2 cycles
+t_VD;DAT                                                    after SCL crossed the input threshold and
+                                                            a 300 ns SDA transition
+transmitter     >= 300 ns    Q + 1 = 19 after     380       380 at L = 75, after the SCL pin crossed
+hold                         SCL seen low                   the input threshold, for any fall time
+t_SU;STO        >= 0.6 us    Hc + 2 = 52          1,040     920 at Hc = 45, as t_HIGH
+t_BUF           >= 1.3 us    L + 3 = 78           1,560     1,540 at L = 75: L + 2 cycles after the
+                                                            STOP's SDA crossed the input threshold
+t_r, t_f        <= 300 ns    --                   --        bus property (pull-up, load); the engine
+                                                            tolerates any rise time
+sample point    --           high cycle S + 1     --        SDA as it was 26 cycles after SCL was
+                             = 26                           released: mid-way through its 52
+target hold     <= 0.9 us    --                   --        a target's bit is sampled L + 26 = 101
+                                                            cycles (2,020 ns) after SCL fell
+==============  ===========  ===================  ========  ==========================================
+
+What the worst case counts:
+
+- **A 300 ns transition where the tables count one.** t_VD;DAT: the Fast-mode table's note
+  puts the largest t_HD;DAT a transition time below the 0.9 us of t_VD;DAT, so the data
+  change plus a 300 ns SDA transition stays within 0.9 us; this sets L <= 115. t_SU;DAT:
+  the ADXL345 note gives t_HD;DAT(max) = t_LOW - t_r - t_SU;DAT(min), so the SDA rise
+  comes off the set-up time. Transmitter hold: both notes ask a transmitter to hold SDA
+  300 ns after SCL passes V_IH(min), to bridge the undefined region of the SCL fall; the
+  engine counts Q from SCL seen low, and the falling line passes V_IH(min) before it
+  reaches the input threshold, so the hold covers the whole fall.
+- **The master's own falls.** t_HD;STA runs from the master's SDA pull to its SCL pull:
+  a 300 ns SDA fall comes off it, which sets Hc >= 45. t_LOW runs between the master's own
+  SCL edges: its SCL fall comes off it. The default L = 75 leaves 200 ns for that fall,
+  and L >= 75 keeps that margin at every legal L; a full 300 ns would need L >= 80 (with
+  Hc = 45 the period, and so every length of section 4.4, is the default's).
+- **Figures counted from a line seen high** (t_HIGH, t_SU;STA, t_SU;STO, t_BUF): the
+  engine starts the count when the synchronized line reads high, so the rise up to the
+  input threshold is absorbed; a part of the rise above the threshold is not counted
+  (section 13).
 
 4.7 Request and response
 ------------------------
@@ -606,7 +671,15 @@ NUM_SENSORS = 1 and 8                                top level (wrapper tops)
   table): a spike on SDA in the sampling cycle, or on SCL while the engine waits for it to
   rise, is taken as a level.
 - t_LOW is counted between the master's own edges; a slow fall of SCL at the pad (the
-  master's own pull-down against the bus load) comes off the 200 ns margin over 1.3 us.
+  master's own pull-down against the bus load) comes off the 200 ns margin over 1.3 us
+  that L >= 75 leaves. A fall of the full 300 ns the Fast-mode table allows needs L >= 80.
+- t_HIGH, t_SU;STA, t_SU;STO and t_BUF are counted from the line seen high. A rise that
+  crosses the input threshold early and takes the full 300 ns to V_IH(min) takes that
+  much off each: t_HIGH, t_SU;STA and t_SU;STO keep 620 ns at Hc = 45, t_BUF keeps only
+  1,240 ns at L = 75 (1,300 would need L >= 78).
+- SCL that never reads low in a low phase (a line held high, or one falling far slower
+  than 300 ns) gets its SDA change half-way through the low phase; with SCL still high on
+  the wire that change is a START or a STOP to the targets.
 - The master does not check that SDA is high before it sends Sr or after it sends STOP;
   a target that holds SDA low there is found by the line check of the next transfer.
 

@@ -32,12 +32,13 @@ package ivory_accel_i2c_pkg;
       stretch_limit: 50000
   };
 
-  // Legal ranges. The SCL limits are the Fast-mode minimums at 50 MHz: t_LOW 1.3 us, t_HIGH
-  // 0.6 us, a period of at least 2.5 us (400 kHz); the upper limit on the low phase keeps the
-  // data hold time, a quarter of it, at or under 0.9 us.
-  localparam int unsigned MinSclLowCycles = 65;
-  localparam int unsigned MaxSclLowCycles = 183;
-  localparam int unsigned MinSclHighCycles = 30;
+  // Legal ranges, at 50 MHz, with margin for the line transitions (doc/accel_i2c.rst, section
+  // 4.6): t_LOW 1.3 us with 200 ns for the master's own SCL fall; t_HD;STA and t_HIGH 0.6 us with
+  // a 300 ns transition; t_VD;DAT 0.9 us with the data change Q + 2 cycles after the SCL fall
+  // and a 300 ns transition; a period of at least 2.5 us (400 kHz).
+  localparam int unsigned MinSclLowCycles = 75;
+  localparam int unsigned MaxSclLowCycles = 115;
+  localparam int unsigned MinSclHighCycles = 45;
   localparam int unsigned MinSclPeriodCycles = 125;
   localparam int unsigned MinStretchLimit = 16;
 

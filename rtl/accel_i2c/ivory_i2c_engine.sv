@@ -32,7 +32,11 @@ module ivory_i2c_engine
 
   localparam int unsigned LowCycles = CFG.scl_low_cycles;  // L
   localparam int unsigned HighCycles = CFG.scl_high_cycles;  // Hc
-  localparam int unsigned DataChange = LowCycles / 4;  // Q: SDA changes this far into the low
+  // Q: SDA changes Q cycles after SCL is seen low, so the hold covers the SCL fall.
+  localparam int unsigned DataChange = LowCycles / 4;
+  // A line that has not read low by half the low phase falls too slowly for Fast-mode; SDA
+  // changes then, which still leaves the set-up time before the release.
+  localparam int unsigned LatestChange = LowCycles / 2;
   localparam int unsigned SamplePoint = HighCycles / 2;  // S: mid-way through the high phase
   localparam int unsigned StretchLimit = CFG.stretch_limit;
   // The bus-free wait gives up after this long and leaves the bus to the line check.
@@ -52,7 +56,8 @@ module ivory_i2c_engine
 
   localparam logic [PhaseCntW-1:0] LowLast = PhaseCntW'(LowCycles - 1);
   localparam logic [PhaseCntW-1:0] HighLast = PhaseCntW'(HighCycles - 1);
-  localparam logic [PhaseCntW-1:0] DataChangeCnt = PhaseCntW'(DataChange - 1);
+  localparam logic [TimerW-1:0] DataChangeCnt = TimerW'(DataChange - 1);
+  localparam logic [PhaseCntW-1:0] LatestChangeCnt = PhaseCntW'(LatestChange - 1);
   localparam logic [PhaseCntW-1:0] SampleCnt = PhaseCntW'(SamplePoint);
   // The first high cycle is the one in which the synchronized SCL reads high; the count
   // enters the high phase state at one.
@@ -99,7 +104,7 @@ module ivory_i2c_engine
     StBusFree,    // both lines released, waiting out t_BUF (also after reset)
     StIdle,       // req_ready_o high
     StCheck,      // request taken, bus not free: wait, bus clear or report it stuck
-    StStartHold,  // SDA low with SCL high: t_HD;STA after START or Sr
+    StStartHold,  // SDA low with SCL high: t_HD;STA after START or Sr, or the bus clear's START
     StLow,        // SCL held low by the master for L cycles
     StHighWait,   // SCL released, waiting to see it high (rise time, clock stretching)
     StHigh        // SCL seen high: Hc cycles, SDA sampled in the middle
@@ -111,14 +116,16 @@ module ivory_i2c_engine
     SymBit,       // a data or ACK bit of the transfer
     SymRestart,   // SDA released in the low phase, Sr at the end of the high phase
     SymStop,      // SDA low in the low phase, STOP at the end of the high phase
-    SymClear,     // a bus-clear clock: SDA released, STOP once it reads high
-    SymClearStop  // the bus clear's STOP; the request's line check follows
+    SymClear,     // a bus-clear clock: SDA released; START and STOP once it reads high
+    SymClearStop  // the bus clear's START held with SCL high, then its STOP
   } symbol_e;
 
   state_e                    state_q;
   symbol_e                   sym_q;
   logic    [  PhaseCntW-1:0] phase_cnt_q;  // cycles in the current phase (see each state)
-  logic    [     TimerW-1:0] timer_q;  // stretch time-out, and the bus-free wait's limit
+  // Stretch time-out, the bus-free wait's limit, and in the low phase the cycles since SCL
+  // was seen low.
+  logic    [     TimerW-1:0] timer_q;
   logic    [   FreeCntW-1:0] free_cnt_q;  // consecutive cycles with both lines released and high
   logic    [   FreeCntW-1:0] free_cnt_d;
   logic    [    BitIdxW-1:0] bit_idx_q;  // bit of the byte, 0 = MSB, 8 = ACK slot
@@ -146,6 +153,8 @@ module ivory_i2c_engine
   logic                      sda_drive_low;
   logic                      target_ack;
   logic    [   ByteIdxW-1:0] data_idx;
+  logic                      low_seen;
+  logic                      data_change;
 
   // ---------------------------------------------------------------------------------------------
   // Input synchronizers: both pins are asynchronous to clk_i. Reset value 1 is the level of a
@@ -236,10 +245,16 @@ module ivory_i2c_engine
           sda_drive_low = rx_byte && !last_byte;
         end
       end
-      SymStop, SymClearStop: sda_drive_low = 1'b1;
+      SymStop: sda_drive_low = 1'b1;
       default: sda_drive_low = 1'b0;
     endcase
   end
+
+  // Low phase: the cycles since SCL was seen low are counted from the first one; SDA changes
+  // at the end of the Q-th, or half-way through the low phase if SCL never reads low.
+  assign low_seen = !scl_sync || (timer_q != '0);
+  assign data_change = (state_q == StLow) && ((timer_q == DataChangeCnt) ||
+      (phase_cnt_q == LatestChangeCnt));
 
   // The sample of the ACK slot, low for an ACK.
   assign target_ack = !sda_sample_q;
@@ -313,6 +328,7 @@ module ivory_i2c_engine
             if (!cleared_q) begin
               state_q     <= StLow;
               sym_q       <= SymClear;
+              timer_q     <= '0;
               clear_cnt_q <= '0;
               cleared_q   <= 1'b1;
               bus_clear_q <= 1'b1;
@@ -338,14 +354,25 @@ module ivory_i2c_engine
         StStartHold: begin
           phase_cnt_q <= phase_cnt_q + PhaseCntW'(1);
           if (phase_cnt_q == HighLast) begin
-            state_q     <= StLow;
             phase_cnt_q <= '0;
-            scl_oe_q    <= 1'b1;
+            timer_q     <= '0;
+            if (sym_q == SymClearStop) begin
+              // STOP: every target is idle; the request's own line check and t_BUF follow.
+              state_q  <= StCheck;
+              sda_oe_q <= 1'b0;
+              sym_q    <= SymBit;
+            end else begin
+              state_q  <= StLow;
+              scl_oe_q <= 1'b1;
+            end
           end
         end
         StLow: begin
           phase_cnt_q <= phase_cnt_q + PhaseCntW'(1);
-          if (phase_cnt_q == DataChangeCnt) begin
+          if (low_seen) begin
+            timer_q <= timer_q + TimerW'(1);
+          end
+          if (data_change) begin
             sda_oe_q <= sda_drive_low;
           end
           if (phase_cnt_q == LowLast) begin
@@ -379,6 +406,7 @@ module ivory_i2c_engine
           end
           if (phase_cnt_q == HighLast) begin
             phase_cnt_q <= '0;
+            timer_q     <= '0;
             unique case (sym_q)
               SymBit: begin
                 // The next clock follows in every case.
@@ -416,20 +444,16 @@ module ivory_i2c_engine
                 sda_oe_q    <= 1'b0;
                 rsp_valid_q <= 1'b1;
               end
-              SymClearStop: begin
-                // The bus is free again: the request's own line check and t_BUF follow.
-                state_q  <= StCheck;
-                timer_q  <= '0;
-                sda_oe_q <= 1'b0;
-                sym_q    <= SymBit;
-              end
               default: begin
-                // Bus clear: a STOP once SDA reads high, else another clock, up to nine.
+                // Bus clear: once SDA reads high, a START in this high phase and a STOP after
+                // its hold, with no further SCL fall: a target still sending would drive its
+                // next bit at a fall, and a START ends any transfer a target was in. Else
+                // another clock, up to nine.
                 clear_cnt_q <= clear_cnt_q + ClearCntW'(1);
                 if (sda_sample_q) begin
-                  state_q  <= StLow;
+                  state_q  <= StStartHold;
                   sym_q    <= SymClearStop;
-                  scl_oe_q <= 1'b1;
+                  sda_oe_q <= 1'b1;
                 end else if (clear_cnt_q == ClearLast) begin
                   state_q     <= StBusFree;
                   timer_q     <= '0;
@@ -468,6 +492,10 @@ module ivory_i2c_engine
   logic checks_off;
   logic lines_idle_state;
   logic sda_condition;
+  logic clear_start;
+  logic clear_stop;
+  logic low_phase_move;
+  logic [TimerW-1:0] seen_low_cycles_q;
   logic sda_condition_q;
   logic outstanding_q;
   logic req_in_range;
@@ -483,12 +511,18 @@ module ivory_i2c_engine
   end
 
   // The edges at which the master may move SDA with SCL released: START (from idle or after
-  // the line check), Sr, STOP, and letting go of a stuck bus.
+  // the line check), Sr, STOP, the bus clear's START and STOP, and letting go of a stuck bus.
+  assign clear_start = (state_q == StHigh) && (phase_cnt_q == HighLast) && (sym_q == SymClear) &&
+      sda_sample_q;
+  assign clear_stop = (state_q == StStartHold) && (phase_cnt_q == HighLast) &&
+      (sym_q == SymClearStop);
   assign sda_condition = ((state_q == StIdle) && accept && bus_free) ||
       ((state_q == StCheck) && bus_free) ||
       ((state_q == StHigh) && (phase_cnt_q == HighLast) &&
-       ((sym_q == SymRestart) || (sym_q == SymStop) || (sym_q == SymClearStop))) ||
+       ((sym_q == SymRestart) || (sym_q == SymStop))) || clear_start || clear_stop ||
       ((state_q == StHighWait) && !scl_sync && (timer_q == StretchLast));
+  // SDA moves in the master's low phase: a data change.
+  assign low_phase_move = (state_q == StLow) && (sda_drive_low != sda_oe_q) && data_change;
 
   // One request in flight: set when a request is taken, cleared after its response.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,6 +570,30 @@ module ivory_i2c_engine
   // Each condition the master makes with SCL released: START, Sr or STOP, and a stuck bus let go.
   sda_condition_c :
   cover property (@(posedge clk_i) disable iff (checks_off) sda_condition);
+  // The bus clear ends in a START and a STOP with SCL high.
+  bus_clear_start_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) clear_start);
+  bus_clear_stop_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) clear_stop);
+
+  // A data change comes Q cycles after SCL was first seen low (the transmitter's hold covers
+  // the SCL fall), or at the latest half-way through the low phase. The cycles are counted
+  // here apart from the sequencer's own count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_low_cycles_q <= '0;
+    end else if (state_q != StLow) begin
+      seen_low_cycles_q <= '0;
+    end else if ((!scl_sync || seen_low_cycles_q != '0) && seen_low_cycles_q != DataChangeCnt) begin
+      seen_low_cycles_q <= seen_low_cycles_q + TimerW'(1);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (checks_off) low_phase_move |->
+      (seen_low_cycles_q == DataChangeCnt) || (phase_cnt_q == LatestChangeCnt))
+  else $error("ivory_i2c_engine: SDA changed before SCL had read low for Q cycles");
+  low_phase_move_c :
+  cover property (@(posedge clk_i) disable iff (checks_off) low_phase_move);
   stretch_given_up_c :
   cover property (@(posedge clk_i) disable iff (checks_off)
       (state_q == StHighWait) && !scl_sync && (timer_q == StretchLast));
