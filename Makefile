@@ -279,7 +279,7 @@ mutants:
 # Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.
 I2C_TB_FILELIST := rtl/accel_i2c/accel_i2c.f
 I2C_TB_BUILDS := tb_i2c_engine: \
-  tb_i2c_engine:SCL_LOW_CYCLES=100,SCL_HIGH_CYCLES=40,STRETCH_LIMIT=2000 tb_i2c_pins:
+  tb_i2c_engine:SCL_LOW_CYCLES=100,SCL_HIGH_CYCLES=45,STRETCH_LIMIT=2000 tb_i2c_pins:
 
 .PHONY: lint-i2c-tb
 

@@ -68,6 +68,7 @@ class Timing:
         self.high = high  # Hc
         self.stretch_limit = stretch_limit
         self.quarter = low // 4  # Q
+        self.latest_change = low // 2  # SDA change at the latest, counted from the SCL pull
         self.period = low + high + SYNC_STAGES  # P
         self.bus_free = low + 3  # earliest accepting edge after the STOP's edge
 
@@ -100,8 +101,12 @@ class EdgeChecker:
     - SCL low phase: release - pull = L.
     - high phase: the next pull (or the SDA change of Sr / STOP) comes Hc + 1 edges after
       the first edge at which the SCL pin is high (Hc cycles of the synchronizer output).
-    - SDA changes while the master pulls SCL: pull + Q exactly.
+    - SDA changes while the master pulls SCL: Q + 1 edges after the first edge at which the
+      SCL pin is low (Q cycles of the synchronizer output), or pull + floor(L / 2) if that
+      is earlier.
     - START at idle: at the accepting edge; SCL pull Hc edges after START and after Sr.
+    - bus clear: once SDA reads high, a START Hc + 1 edges after SCL read high (no SCL pull
+      between) and a STOP Hc edges after that START.
     """
 
     def __init__(self, bench):
@@ -120,6 +125,8 @@ class EdgeChecker:
         self.last_sda_low_edge = None  # START or Sr
         self.pending_start_hold = False
         self.stuck_response = False
+        self.clearing = False  # from a bus_clear_o pulse to the bus clear's STOP
+        self.clear_start_edge = None
 
     def _bad(self, edge, text):
         self.violations.append(f"edge {edge}: {text}")
@@ -130,11 +137,23 @@ class EdgeChecker:
             return None
         return edge_at_or_after(rise_ps)
 
+    def seen_low_edge(self, pull_edge):
+        fall_ps = self.bench.scl_fall_after(pull_edge)
+        if fall_ps is None:
+            return None
+        return edge_at_or_after(fall_ps)
+
+    def bus_clear_started(self):
+        self.clearing = True
+        self.clear_start_edge = None
+
     def response(self, rsp):
         """A response ends the transfer: the next clock is not tied to the last release."""
         self.active = False
         self.last_release = None
         self.pending_start_hold = False
+        self.clearing = False
+        self.clear_start_edge = None
 
     def step(self, edge, scl_oe, sda_oe, rsp=None):
         timing = self.timing
@@ -177,6 +196,8 @@ class EdgeChecker:
 
     def _scl_pull(self, edge):
         timing = self.timing
+        if self.clear_start_edge is not None:
+            self._bad(edge, "SCL pulled between the bus clear's START and its STOP")
         if self.pending_start_hold:
             if edge - self.last_sda_low_edge != timing.high:
                 self._bad(
@@ -192,12 +213,19 @@ class EdgeChecker:
         timing = self.timing
         bench = self.bench
         if self.scl_pulled:
-            if self.last_pull is None or edge - self.last_pull != timing.quarter:
+            if self.last_pull is None:
+                self._bad(edge, "SDA enable changed in a low phase with no SCL pull seen")
+                return
+            latest = self.last_pull + timing.latest_change
+            seen = self.seen_low_edge(self.last_pull)
+            expected = latest if seen is None else min(seen + timing.quarter + 1, latest)
+            if edge != expected:
                 self._bad(
                     edge,
-                    f"SDA enable changed "
-                    f"{None if self.last_pull is None else edge - self.last_pull}"
-                    f" edges after the SCL pull, not Q = {timing.quarter}",
+                    f"SDA enable changed {edge - self.last_pull} edges after the SCL pull; SCL "
+                    f"read low at the pin at edge {seen}, so the change belongs at edge "
+                    f"{expected} (Q + 1 = {timing.quarter + 1} after it, at the latest pull + "
+                    f"{timing.latest_change})",
                 )
             return
         # SCL released by the master: START, Sr, STOP, or giving up a held bus.
@@ -205,6 +233,23 @@ class EdgeChecker:
             if sda_oe or not self.stuck_response:
                 self._bad(edge, "SDA enable changed while SCL was released but still low")
             self.active = False
+            return
+        if self.clearing:
+            if sda_oe and self.clear_start_edge is None:
+                self._after_high_phase(edge, "bus clear's START")
+                self.clear_start_edge = edge
+            elif not sda_oe and self.clear_start_edge is not None:
+                if edge - self.clear_start_edge != timing.high:
+                    self._bad(
+                        edge,
+                        f"bus clear's STOP {edge - self.clear_start_edge} cycles after its "
+                        f"START, not Hc = {timing.high}",
+                    )
+                self.clearing = False
+                self.clear_start_edge = None
+                self.last_release = None
+            else:
+                self._bad(edge, "SDA enable changed with SCL released in a bus clear")
             return
         if sda_oe:
             if self.active:
@@ -333,6 +378,18 @@ class EngineBench:
                 return time_ps
         return None
 
+    def scl_fall_after(self, edge):
+        """Time of the first SCL pin fall after rising edge `edge` (the edge's own time when
+        the pin is already low there), or None."""
+        edge_ps = CLOCK_PHASE_PS + edge * CLK_PS
+        if self._pin_at(self.scl_changes, edge_ps) == 0:
+            return edge_ps
+        index = bisect.bisect_right(self.scl_changes, (edge_ps, 2))
+        for time_ps, level in self.scl_changes[index:]:
+            if level == 0:
+                return time_ps
+        return None
+
     def scl_seen_high_since(self, release_edge, edge):
         rise = None if release_edge is None else self.scl_rise_after(release_edge)
         return rise is not None and edge_at_or_after(rise) < edge
@@ -419,6 +476,8 @@ class EngineBench:
                 self.accepts.append(edge + 1)
             if values["bus_clear_o"]:
                 self.bus_clear_edges.append(edge)
+                # The pulse comes with the first clear clock's SCL pull, at the same edge.
+                self.checker.bus_clear_started()
             if rsp is not None:
                 self.responses.append((edge, rsp))
                 self.rsp_event.set()

@@ -17,6 +17,9 @@ FAST_MODE_NS = {
     "su_sta_min": 600,
     "su_dat_min": 100,
     "hd_dat_max": 900,
+    # A transmitter's own hold after SCL falls (I2C-bus specification, Fast-mode table note;
+    # ADXL345 data sheet, I2C timing table note): checked on the master's data changes.
+    "hd_dat_tx_min": 300,
     "su_sto_min": 600,
     "buf_min": 1300,
 }
@@ -36,9 +39,12 @@ SUSPENDED = "suspended"
 class I2cBusMonitor:
     """Checks every transfer against the Fast-mode figures: f_SCL <= 400 kHz, t_LOW >= 1.3 us,
     t_HIGH >= 0.6 us, t_HD;STA >= 0.6 us, t_SU;STA >= 0.6 us, t_SU;DAT >= 100 ns, t_HD;DAT
-    0 .. 0.9 us, t_SU;STO >= 0.6 us, t_BUF >= 1.3 us. An SDA change while SCL is high is a
-    START or a STOP; a repeated START and a STOP come only after a ninth clock. SCL clocks
-    outside a transfer are a bus clear: at most nine, ended by a STOP. START and STOP are the
+    0 .. 0.9 us (the master's own changes at least 300 ns after SCL fell), t_SU;STO >= 0.6 us,
+    t_BUF >= 1.3 us. An SDA change while SCL is high is a START or a STOP; a repeated START
+    and a STOP come only after a ninth clock. SCL clocks outside a transfer are a bus clear:
+    at most nine, ended by a STOP: either a START and a STOP in the high phase of the last
+    clock (t_SU;STA, the START held t_HD;STA before the STOP), or a STOP prepared in a clock
+    of its own. START and STOP are the
     master's: an SDA change with SCL high that a target caused (a line held or let go) is
     none. A reset of the master, or a transfer the test declares abandonable (a bus held
     stuck), suspends the checks until the next START. check() fails on any violation.
@@ -155,6 +161,9 @@ class I2cBusMonitor:
             self.both_high_since = time_ps
 
     def _scl_fall(self, time_ps):
+        if self.state == CLEAR and self.clear is not None and self.clear["start_cond_ps"]:
+            self._violation(time_ps, "bus clear: SCL clocked after its START, no STOP")
+            self.clear["start_cond_ps"] = None
         if self.state == CLEAR and self.last_scl_rise is not None:
             if (time_ps - self.last_scl_rise) / PS_PER_NS > CLEAR_GAP_NS:
                 self._end_clear(self.last_scl_rise, stopped=False)
@@ -174,6 +183,8 @@ class I2cBusMonitor:
                 "clocks": 0,
                 "stopped": False,
                 "aborted": None,
+                "start_cond_ps": None,
+                "start_stop": False,
             }
             self.bus_clears.append(self.clear)
         self.first_fall_pending = False
@@ -192,6 +203,7 @@ class I2cBusMonitor:
         if self.state == CLEAR:
             # Every rise is counted; the STOP's own clock is taken off when the STOP comes.
             self.clear["rises"] += 1
+            # A STOP may take one clock of its own after the nine (see _end_clear).
             if self.clear["rises"] > BUS_CLEAR_CLOCKS_MAX + 1:
                 self._violation(
                     time_ps,
@@ -240,9 +252,11 @@ class I2cBusMonitor:
                 if (time_ps - self.last_scl_rise) / PS_PER_NS > CLEAR_GAP_NS:
                     self._end_clear(self.last_scl_rise, stopped=False)
                 else:
-                    self._violation(time_ps, "bus clear ended by a START instead of a STOP")
-                    self.clear["aborted"] = "start"
-                    self.clear = None
+                    # The bus clear's START, in the high phase of its last clock: it resets
+                    # every target; the STOP follows with SCL still high.
+                    self._min(time_ps, "su_sta_min", self.last_scl_rise, "t_SU;STA (bus clear)")
+                    self.clear["start_cond_ps"] = time_ps
+                    return
             self._min(time_ps, "buf_min", self.both_high_since, "t_BUF (both lines high to START)")
             self.current = {
                 "start_ps": time_ps,
@@ -270,6 +284,10 @@ class I2cBusMonitor:
             self.current = None
             self.state = IDLE
         elif self.state == CLEAR:
+            if self.clear["start_cond_ps"]:
+                self._min(
+                    time_ps, "hd_sta_min", self.clear["start_cond_ps"], "bus clear START held"
+                )
             self._min(time_ps, "su_sto_min", self.last_scl_rise, "t_SU;STO (bus clear)")
             self._end_clear(time_ps, stopped=True)
         # A STOP on an idle or suspended bus (a target letting go of SDA) ends nothing.
@@ -278,7 +296,11 @@ class I2cBusMonitor:
         clear = self.clear
         clear["end_ps"] = time_ps
         clear["stopped"] = stopped
-        clear["clocks"] = clear["rises"] - 1 if stopped else clear["rises"]
+        # Two legal endings: a START and a STOP in the high phase of the last clock
+        # (start_stop), or a STOP prepared in a clock of its own, which is not counted.
+        clear["start_stop"] = stopped and clear["start_cond_ps"] is not None
+        stop_clock = stopped and not clear["start_stop"]
+        clear["clocks"] = clear["rises"] - 1 if stop_clock else clear["rises"]
         if clear["clocks"] > BUS_CLEAR_CLOCKS_MAX:
             self._violation(time_ps, f"bus clear of {clear['clocks']} clocks, more than nine")
         self.clear = None
@@ -292,6 +314,14 @@ class I2cBusMonitor:
             self._suspend("abandoned while SCL was held low")
             return
         self._measure("hd_dat_max", hold_ns, minimum=False)
+        if self.bus.sda.wire_cause == "master":
+            self._measure("hd_dat_tx_min", hold_ns)
+            if hold_ns < self.limits["hd_dat_tx_min"]:
+                self._violation(
+                    time_ps,
+                    f"master's data hold {hold_ns:.1f} ns after SCL fell, below the "
+                    f"{self.limits['hd_dat_tx_min']} ns a transmitter provides",
+                )
         if hold_ns > self.limits["hd_dat_max"]:
             self._violation(
                 time_ps,

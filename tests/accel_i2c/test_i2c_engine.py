@@ -384,7 +384,8 @@ async def scl_held_low_at_idle(dut):
 @watchdog(2_000_000)
 async def bus_clear_frees_after_k_clocks(dut):
     """SDA held low at idle by a target that lets go after k SCL falls, k = 1..9: one bus
-    clear (bus_clear_o once) of k clocks ended by a STOP, then the request's transfer."""
+    clear (bus_clear_o once) of k clocks ended by a START and a STOP in the k-th clock's high
+    phase, then the request's transfer."""
     bench = await started(dut, "bus_clear_frees_after_k_clocks")
     for clocks in range(1, 10):
         holder = bench.targets[bench.rng.randrange(2)]
@@ -396,8 +397,8 @@ async def bus_clear_frees_after_k_clocks(dut):
         nbytes = bench.rng.randint(1, MAX_BYTES)
         await bench.transfer(dev, bench.rng.random() < 0.5, 0x1E, nbytes, bus_clears=1)
         new = bench.monitor.bus_clears[clears:]
-        assert [(clear["clocks"], clear["stopped"]) for clear in new] == [(clocks, True)], (
-            f"bus clear(s) {new}; expected one of {clocks} clocks ended by a STOP"
+        assert [(clear["clocks"], clear["start_stop"]) for clear in new] == [(clocks, True)], (
+            f"bus clear(s) {new}; expected one of {clocks} clocks ended by a START and a STOP"
         )
     await bench.finish()
 
@@ -471,7 +472,7 @@ async def cut_read(bench, target, nbytes, byte_index, bit_index):
 async def reset_cut_read_target_holds_sda(dut):
     """Reset while a target sends a 0 bit of a read whose bytes are all zero: the target keeps
     SDA low; the first request after reset runs one bus clear of 8 - bit clocks (the target
-    lets go in its master-ACK slot), then its transfer."""
+    lets go in its master-ACK slot) ended by a START and a STOP, then its transfer."""
     bench = await started(dut, "reset_cut_read_target_holds_sda")
     for bit_index in range(8):
         target = bench.targets[bench.rng.randrange(2)]
@@ -489,8 +490,10 @@ async def reset_cut_read_target_holds_sda(dut):
             f"a request could be accepted {ready + 1 - release} cycles after reset"
         )
         new = bench.monitor.bus_clears[clears:]
-        assert [(clear["clocks"], clear["stopped"]) for clear in new] == [(8 - bit_index, True)], (
-            f"bus clear(s) {new}; expected one of {8 - bit_index} clocks ended by a STOP"
+        ends = [(clear["clocks"], clear["start_stop"]) for clear in new]
+        assert ends == [(8 - bit_index, True)], (
+            f"bus clear(s) {new}; expected one of {8 - bit_index} clocks ended by a START and "
+            "a STOP"
         )
         assert result["rsp"]["err"] == structs.ERR_NONE
     await bench.finish()
@@ -499,8 +502,9 @@ async def reset_cut_read_target_holds_sda(dut):
 @watchdog(1_000_000)
 async def reset_cut_read_one_then_zeros(dut):
     """Reset while a target sends the first bit of 0x40: the bus clear's first clock brings
-    the 1 and SDA reads high, and the target's next bit is a 0, in the low phase where the
-    master prepares its STOP. Section 4.8: the first transfer after reset still completes."""
+    the 1 and SDA reads high; the target's next bit is a 0, which it would drive at the next
+    SCL fall. Sections 4.5 and 4.8: the bus clear ends with a START and a STOP in that clock's
+    high phase, and the first transfer after reset completes."""
     bench = await started(dut, "reset_cut_read_one_then_zeros")
     target = bench.targets[0]
     target.new_sample([0x40] * MAX_BYTES)
@@ -517,14 +521,16 @@ async def reset_cut_read_one_then_zeros(dut):
         f"(SCL rises, ended by a STOP): "
         f"{[(clear['rises'], clear['stopped']) for clear in bench.monitor.bus_clears]}"
     )
+    ends = [(clear["clocks"], clear["start_stop"]) for clear in bench.monitor.bus_clears]
+    assert ends == [(1, True)], f"bus clears (clocks, START and STOP): {ends}, expected [(1, True)]"
+    await bench.settle()
+    bench.check_running()
     await bench.finish()
 
 
-# A target cut while sending has at most nine bit slots left (eight bits and the master's
-# ACK slot). A request whose bus clear finds SDA high and whose STOP the target blocks
-# (section 4.5) uses up at least two of them, so the fifth request at the latest finds the
-# bus free.
-RECOVERY_REQUESTS = 5
+# Section 4.8: the bus clear frees a target cut anywhere before the first transfer after
+# reset, so the first request after a reset completes.
+RECOVERY_REQUESTS = 1
 
 
 @watchdog(6_000_000)
@@ -650,15 +656,7 @@ async def sigrok_decodes_writes(dut):
 # ----------------------------------------------------------------------------------------------
 
 DEFAULT_TIMING = {"scl_low": 75, "scl_high": 50, "stretch_limit": 50_000}
-OTHER_TIMING = {"scl_low": 100, "scl_high": 40, "stretch_limit": 2_000}
-# Known failures, each run in a pytest function of its own marked xfail(strict=True).
-BUS_CLEAR_STOP_BLOCKED = (
-    "section 4.5's bus clear sends its STOP in the clock after SDA first reads high; a target "
-    "cut while sending 0x40 drives its next bit (0) in that clock's low phase, the STOP does "
-    "not take, SDA is low again at the line check and the request answers BUS_STUCK, against "
-    "section 4.8 (the bus is freed before the first transfer after reset)"
-)
-KNOWN_FAILURES = {"reset_cut_read_one_then_zeros": BUS_CLEAR_STOP_BLOCKED}
+OTHER_TIMING = {"scl_low": 100, "scl_high": 45, "stretch_limit": 2_000}
 SHAPE_TESTS = [
     "every_shape_both_addresses",
     "nack_responses",
@@ -678,6 +676,8 @@ FAULT_TESTS = [
     "reset_cut_read_target_holds_sda",
     "reset_at_random_points",
 ]
+# Run at the default configuration in a pytest function of its own (test_i2c_engine_faults.py).
+BUS_CLEAR_CASE = "reset_cut_read_one_then_zeros"
 
 
 def run_build(timing, build_name, seed_name, testcase):

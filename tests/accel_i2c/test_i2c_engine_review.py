@@ -6,15 +6,18 @@
   ACK slot and on a read data bit;
 - every Fast-mode figure of the bus monitor measured at least once, so none of its checks
   is left unexercised by a run;
-- the configurations at the ends of section 3's legal ranges (L 65 .. 183, Hc >= 30,
+- the configurations at the ends of section 3's legal ranges (L 75 .. 115, Hc >= 45,
   L + Hc >= 125), where the cycle counts of section 4.6 meet the I2C-bus specification's
   Fast-mode figures with the least margin, run through the transfer tests of
-  test_i2c_engine.py with lines that follow the pad and with 300 ns rise times. Where the
-  bus monitor finds a figure missed there, the pytest function is a known failure
-  (xfail, strict) whose reason names the figure.
+  test_i2c_engine.py with lines that follow the pad and with 300 ns rise times;
+- the configurations just outside those ranges, among them the former range ends (L 65,
+  L 183, Hc 30), refused at elaboration by both linters of the lint targets.
 """
 
 from __future__ import annotations
+
+import shutil
+import subprocess
 
 import cocotb
 import pytest
@@ -198,11 +201,13 @@ async def every_figure_measured(dut):
 
 REVIEW_TESTS = ["sample_point_ack_slot", "sample_point_read_bit", "every_figure_measured"]
 
-# Ends of section 3's legal ranges; STRETCH_LIMIT short, as in OTHER_TIMING.
+# Ends of section 3's legal ranges; STRETCH_LIMIT short, as in OTHER_TIMING. L 75 with Hc 50
+# is the default configuration, so the L minimum runs with Hc 60; the Hc minimum runs with
+# the shortest L the period allows.
 CORNER_STRETCH_LIMIT = 2_000
-LOW_MIN_TIMING = {"scl_low": 65, "scl_high": 60, "stretch_limit": CORNER_STRETCH_LIMIT}
-HIGH_MIN_TIMING = {"scl_low": 95, "scl_high": 30, "stretch_limit": CORNER_STRETCH_LIMIT}
-LOW_MAX_TIMING = {"scl_low": 183, "scl_high": 50, "stretch_limit": CORNER_STRETCH_LIMIT}
+LOW_MIN_TIMING = {"scl_low": 75, "scl_high": 60, "stretch_limit": CORNER_STRETCH_LIMIT}
+HIGH_MIN_TIMING = {"scl_low": 80, "scl_high": 45, "stretch_limit": CORNER_STRETCH_LIMIT}
+LOW_MAX_TIMING = {"scl_low": 115, "scl_high": 50, "stretch_limit": CORNER_STRETCH_LIMIT}
 # Transfer tests of test_i2c_engine.py run at each corner: exact lengths and edges with lines
 # that follow the pad, and the monitor's figures with 300 ns rise times.
 CORNER_EXACT_TESTS = ["every_shape_both_addresses", "back_to_back_bus_free"]
@@ -239,36 +244,9 @@ def test_i2c_engine_review_other_timing():
     run_review(OTHER_TIMING, "i2c_engine_review_l100_h40", "i2c_engine_review_other", REVIEW_TESTS)
 
 
-# Known failures at the ends of section 3's ranges, each against a Fast-mode figure of the
-# I2C-bus specification that the cycle count meets with no margin, or misses.
-T_LOW_NO_MARGIN = (
-    "L = 65 gives t_LOW = 1,300 ns exactly between the master's own SCL edges (section 4.6); "
-    "an SCL fall that reaches the pin later than the following rise takes t_LOW on the wire "
-    "below the Fast-mode 1.3 us minimum"
-)
-T_HD_STA_NO_MARGIN = (
-    "Hc = 30 gives t_HD;STA = 600 ns exactly between the master's SDA and SCL pulls (section "
-    "4.3); an SDA fall that reaches the pin later than the SCL fall takes t_HD;STA on the wire "
-    "below the Fast-mode 0.6 us minimum"
-)
-T_VD_DAT_OVER = (
-    "L = 183 gives Q = 45 cycles, 900 ns from the SCL pull to the master's SDA change (section "
-    "4.2); the line's transition comes on top, so the data is valid after more than the "
-    "Fast-mode t_VD;DAT maximum of 0.9 us (t_HD;DAT must stay below it by a transition time)"
-)
-
-
-def known(reason):
-    return pytest.mark.xfail(strict=True, reason=reason)
-
-
 @pytest.mark.parametrize(
     "name, timing",
-    [
-        pytest.param("l65_h60", LOW_MIN_TIMING, marks=known(T_LOW_NO_MARGIN)),
-        pytest.param("l95_h30", HIGH_MIN_TIMING, marks=known(T_HD_STA_NO_MARGIN)),
-        pytest.param("l183_h50", LOW_MAX_TIMING, marks=known(T_VD_DAT_OVER)),
-    ],
+    [("l75_h60", LOW_MIN_TIMING), ("l80_h45", HIGH_MIN_TIMING), ("l115_h50", LOW_MAX_TIMING)],
 )
 def test_i2c_engine_corner_exact(name, timing):
     """Transfer shapes, exact lengths and edges, and t_BUF at a corner of section 3."""
@@ -278,13 +256,68 @@ def test_i2c_engine_corner_exact(name, timing):
 
 @pytest.mark.parametrize(
     "name, timing",
-    [
-        pytest.param("l65_h60", LOW_MIN_TIMING, marks=known(T_LOW_NO_MARGIN)),
-        ("l95_h30", HIGH_MIN_TIMING),
-        pytest.param("l183_h50", LOW_MAX_TIMING, marks=known(T_VD_DAT_OVER)),
-    ],
+    [("l75_h60", LOW_MIN_TIMING), ("l80_h45", HIGH_MIN_TIMING), ("l115_h50", LOW_MAX_TIMING)],
 )
 def test_i2c_engine_corner_slow_lines(name, timing):
     """Random transfers and faults with 300 ns rise times at a corner of section 3."""
     build = f"i2c_engine_corner_slow_{name}"
     run_build(timing, build, build, CORNER_SLOW_TESTS)
+
+
+# ----------------------------------------------------------------------------------------------
+# Range checks at elaboration
+# ----------------------------------------------------------------------------------------------
+
+# Section 3's ranges as the specification states them (not read from the package).
+SPEC_LOW_MIN, SPEC_LOW_MAX, SPEC_HIGH_MIN = 75, 115, 45
+LOW_RANGE_MESSAGE = f"CFG.scl_low_cycles must be {SPEC_LOW_MIN} to {SPEC_LOW_MAX}"
+HIGH_RANGE_MESSAGE = f"CFG.scl_high_cycles must be at least {SPEC_HIGH_MIN}"
+# Just outside each range, and the former range ends; the other field is chosen inside its
+# range and keeps L + Hc >= 125, so each build breaks exactly one rule.
+REFUSED = [
+    ("l65_former_min", {"SCL_LOW_CYCLES": 65, "SCL_HIGH_CYCLES": 60}, LOW_RANGE_MESSAGE),
+    ("l74", {"SCL_LOW_CYCLES": SPEC_LOW_MIN - 1, "SCL_HIGH_CYCLES": 60}, LOW_RANGE_MESSAGE),
+    ("l116", {"SCL_LOW_CYCLES": SPEC_LOW_MAX + 1, "SCL_HIGH_CYCLES": 50}, LOW_RANGE_MESSAGE),
+    ("l183_former_max", {"SCL_LOW_CYCLES": 183, "SCL_HIGH_CYCLES": 50}, LOW_RANGE_MESSAGE),
+    ("h30_former_min", {"SCL_LOW_CYCLES": 95, "SCL_HIGH_CYCLES": 30}, HIGH_RANGE_MESSAGE),
+    ("h44", {"SCL_LOW_CYCLES": 95, "SCL_HIGH_CYCLES": SPEC_HIGH_MIN - 1}, HIGH_RANGE_MESSAGE),
+]
+ACCEPTED = [
+    ("l75_h60", {"SCL_LOW_CYCLES": SPEC_LOW_MIN, "SCL_HIGH_CYCLES": 60}),
+    ("l80_h45", {"SCL_LOW_CYCLES": 80, "SCL_HIGH_CYCLES": SPEC_HIGH_MIN}),
+    ("l115_h50", {"SCL_LOW_CYCLES": SPEC_LOW_MAX, "SCL_HIGH_CYCLES": 50}),
+]
+LINTERS = ["verilator", "slang"]
+
+
+def lint_wrapper(linter, parameters):
+    """Lint tb_i2c_engine with `parameters` as the lint targets do (Verilator -Wall, slang
+    -Werror); returns the exit code and the output. A missing linter fails the test."""
+    tool = shutil.which(linter)
+    assert tool, f"{linter} not found on PATH: the range check cannot run"
+    overrides = [f"-G{name}={value}" for name, value in parameters.items()]
+    if linter == "verilator":
+        command = [tool, "--lint-only", "-Wall", "--top-module", "tb_i2c_engine"]
+    else:
+        command = [tool, "-Werror", "--top", "tb_i2c_engine"]
+    command += ["-F", str(FILE_LIST), str(WRAPPER), *overrides]
+    result = subprocess.run(command, capture_output=True, text=True, timeout=300, check=False)
+    return result.returncode, result.stdout + result.stderr
+
+
+@pytest.mark.parametrize("linter", LINTERS)
+@pytest.mark.parametrize("name, parameters, message", REFUSED, ids=[case[0] for case in REFUSED])
+def test_i2c_engine_range_refused(linter, name, parameters, message):
+    """A configuration outside section 3's ranges stops elaboration with the range message."""
+    code, output = lint_wrapper(linter, parameters)
+    assert code != 0, f"{linter} accepted {name} {parameters}:\n{output}"
+    assert message in output, f"{linter} refused {name} without '{message}':\n{output}"
+
+
+@pytest.mark.parametrize("linter", LINTERS)
+@pytest.mark.parametrize("name, parameters", ACCEPTED, ids=[case[0] for case in ACCEPTED])
+def test_i2c_engine_range_ends_accepted(linter, name, parameters):
+    """The range ends themselves lint clean, so a refusal above is the range check's."""
+    code, output = lint_wrapper(linter, parameters)
+    assert code == 0, f"{linter} refused {name} {parameters}:\n{output}"
+    assert "must be" not in output, output
