@@ -432,8 +432,8 @@ NACK on a data read                ACK bit read high           no beat; NACK cou
                                                                NACK; the sensor re-runs init (it lost power or
                                                                state) and its next beat carries FIRST
 SDA held low when the engine       SDA low, SCL high, L        bus clear: up to nine SCL clocks until SDA reads
-wants to start, or after reset     cycles, at the line check   high, then a STOP; bus-clear counter, IRQ
-                                                               BUS_CLEAR. Still low: as the next line
+wants to start, or after reset     cycles, at the line check   high, then a START and a STOP; bus-clear
+                                                               counter, IRQ BUS_CLEAR. Still low: as the next line
 SCL held low past STRETCH_LIMIT    SCL low ``stretch_limit``   transfer ends with BUS_STUCK, both lines released,
 (or SDA still low after a bus      cycles after release        sticky BUS_STUCK status, bus-stuck counter, IRQ
 clear)                                                         BUS_STUCK; the access counts as failed for its
@@ -456,17 +456,17 @@ listed in either answer SLVERR.
 
 Changed reset values and read-only contents:
 
-=============  ==============  ==================================================================
-register       value           why
-=============  ==============  ==================================================================
-ID (0x000)     0x41434932      "ACI2": software tells the blocks apart
-CONFIG (0x008) from CFG        [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH, [23:16] zero (no SCLK),
-                               [31:24] GLITCH_CYCLES (low 8 bits)
-WATCHDOG       from CFG        WATCHDOG_CYCLES (125,000)
-INIT_ENTRY0..3 I2C table       section 7
-POLL_PERIOD    62,500          800 Hz, the I2C data rate (the SPI block's 15,625 would load the
-                               bus more than it can carry)
-=============  ==============  ==================================================================
+===============  ==============  ==================================================================
+register         value           why
+===============  ==============  ==================================================================
+ID (0x000)       0x41434932      "ACI2": software tells the blocks apart
+CONFIG (0x008)   from CFG        [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH, [23:16] zero (no SCLK),
+                                 [31:24] GLITCH_CYCLES (low 8 bits)
+WATCHDOG         from CFG        WATCHDOG_CYCLES (125,000)
+INIT_ENTRY0..3   I2C table       section 7
+POLL_PERIOD      62,500          800 Hz, the I2C data rate (the SPI block's 15,625 would load the
+                                 bus more than it can carry)
+===============  ==============  ==================================================================
 
 Added global registers:
 
