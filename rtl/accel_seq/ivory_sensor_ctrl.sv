@@ -1,6 +1,7 @@
 // Per-sensor controller of the ivory-accel sequencer: writes and reads back the init table
 // with retries, requests a six-byte sample read on each qualified data-ready (or poll
-// expiry), and handles the watchdog, a stuck INT line and a failed init on its own.
+// expiry), and handles the watchdog, a stuck INT line and a failed init on its own. With I2C set
+// it also acts on the I2C engine's response error (doc/accel_i2c.rst, sections 8 and 11).
 module ivory_sensor_ctrl
   import ivory_accel_pkg::*;
 #(
@@ -8,7 +9,16 @@ module ivory_sensor_ctrl
     parameter type cfg_t = sensor_cfg_t,
     parameter type req_t = sensor_req_t,
     parameter type status_t = sensor_status_t,
-    parameter type event_t = sensor_event_t
+    parameter type event_t = sensor_event_t,
+    // What done_i delivers: the read bytes, and with I2C set also the response error (a struct
+    // with fields err and rdata, ivory_accel_i2c_pkg::i2c_done_t).
+    parameter type rdata_t = logic [MaxBurstBytes-1:0][7:0],
+    // I2C behaviour: response errors, and event_t has a nack field. The error codes are the I2C
+    // engine's (doc/accel_i2c.rst, section 4.7); the I2C top passes its package's values.
+    parameter bit I2C = 1'b0,
+    parameter logic [1:0] ERR_NONE = 2'd0,
+    parameter logic [1:0] ERR_ADDR_NACK = 2'd1,
+    parameter logic [1:0] ERR_DATA_NACK = 2'd2
 ) (
     input logic clk_i,
     // The assertions' disable iff samples the asynchronous reset as a condition.
@@ -26,7 +36,7 @@ module ivory_sensor_ctrl
     output req_t req_o,
     input logic grant_i,
     input logic done_i,
-    input logic [MaxBurstBytes-1:0][7:0] rdata_i,
+    input rdata_t rdata_i,
     output status_t status_o,
     output event_t event_o
 );
@@ -168,7 +178,25 @@ module ivory_sensor_ctrl
   assign streaming = (state_q == SensRun) || (state_q == SensPoll);
   // In RUN and POLL every transfer this controller owns is a sample read.
   assign data_done = done_i && outstanding_q && streaming;
-  assign readback_match = (rdata_i[0] & entry_mask_q) == (entry_data_q & entry_mask_q);
+
+  // The SPI and I2C builds differ only inside generate branches and in procedural branches
+  // guarded by the parameter I2C, so the SPI build elaborates to the same logic as before the
+  // I2C generalisation (doc/accel_i2c.rst, section 11). Both branches share one label, so the
+  // procedural code calls gen_response.done_error() in either build.
+  if (I2C) begin : gen_response
+    // The transfer that done_i ends failed on the bus (NACK or stuck bus). done_i comes only
+    // to the owner of the transfer.
+    function automatic logic done_error();
+      return done_i && rdata_i.err != ERR_NONE;
+    endfunction
+    assign readback_match = (rdata_i.rdata[0] & entry_mask_q) == (entry_data_q & entry_mask_q);
+  end else begin : gen_response
+    // SPI responses carry no error.
+    function automatic logic done_error();
+      return 1'b0;
+    endfunction
+    assign readback_match = (rdata_i[0] & entry_mask_q) == (entry_data_q & entry_mask_q);
+  end
   assign watchdog_feed = (state_q == SensRun && qualify_i) || (state_q == SensPoll && data_done);
   // In RUN the watchdog measures the time between data-ready pulses. In POLL the reads are
   // timed by the controller itself, so it guards only a poll read that does not complete: a
@@ -282,7 +310,20 @@ module ivory_sensor_ctrl
               end
             end
           end else if (done_i && outstanding_q) begin
-            if (!readback_q) begin
+            if (I2C && gen_response.done_error()) begin
+              // An init write or readback that failed on the bus is a failed attempt, as a
+              // readback mismatch (doc/accel_i2c.rst, section 8).
+              if (attempts_q + AttemptW'(1) >= AttemptLimit) begin
+                attempts_d = AttemptLimit;
+                state_d = SensFailed;
+                event_d.failed = 1'b1;
+              end else begin
+                attempts_d = attempts_q + AttemptW'(1);
+                entry_d = EntryFirst;
+                readback_d = 1'b0;
+                scan_d = 1'b1;
+              end
+            end else if (!readback_q) begin
               readback_d = 1'b1;
               pending_d  = 1'b1;
             end else if (readback_match) begin
@@ -308,6 +349,10 @@ module ivory_sensor_ctrl
           if (watchdog_expired) begin
             event_d.stale = 1'b1;
             start_init = 1'b1;
+          end else if (I2C && data_done && gen_response.done_error()) begin
+            // A sample read that failed on the bus gives no frame (the top drops it) and init
+            // starts again: the part may have lost power or its configuration.
+            start_init = 1'b1;
           end else begin
             if (qualify_i) begin
               sample_event = 1'b1;
@@ -323,6 +368,8 @@ module ivory_sensor_ctrl
         SensPoll: begin
           if (watchdog_expired) begin
             event_d.stale = 1'b1;
+            start_init = 1'b1;
+          end else if (I2C && data_done && gen_response.done_error()) begin
             start_init = 1'b1;
           end else begin
             if (poll_expired) begin
@@ -487,11 +534,39 @@ module ivory_sensor_ctrl
     status_o.format = format_q;
   end
 
-  assign event_o = event_q;
-
   // Only the first read byte is compared; the others belong to sample reads.
   logic unused_rdata;
-  assign unused_rdata = ^rdata_i[MaxBurstBytes-1:1];
+
+  if (I2C) begin : gen_event
+    // A NACK on the address or on a byte the master sent: one pulse per transfer, also for a
+    // response that a restart discards (NACK_COUNT counts every NACKed transfer). The nack
+    // field exists only in the I2C event type; event_q leaves it zero.
+    logic   nack_event_q;
+    event_t nack_only;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nack_event_q <= 1'b0;
+      end else begin
+        nack_event_q <= done_i && (rdata_i.err == ERR_ADDR_NACK || rdata_i.err == ERR_DATA_NACK);
+      end
+    end
+
+    always_comb begin
+      nack_only = '0;
+      nack_only.nack = nack_event_q;
+    end
+
+    assign event_o = event_q | nack_only;
+    assign unused_rdata = ^rdata_i.rdata[MaxBurstBytes-1:1];
+
+    // The register block holds the device address; the controller does not use it.
+    logic unused_dev_addr;
+    assign unused_dev_addr = ^cfg_i.dev_addr;
+  end else begin : gen_event
+    assign event_o = event_q;
+    assign unused_rdata = ^rdata_i[MaxBurstBytes-1:1];
+  end
 
   // -----------------------------------------------------------------------------------------------
   // Assertions
@@ -502,9 +577,11 @@ module ivory_sensor_ctrl
   // apart from the design's own state. It follows the specification's INIT (section 6): for
   // each enabled table entry in order a one-byte MAINT write and then its one-byte readback;
   // a readback that differs under the entry's mask is a failed attempt and starts the table
-  // again. Counting starts afresh at a restart, while the sensor is disabled, and at the
-  // stale event (the watchdog starts INIT again). A transfer granted before such a start is
-  // not counted. The checks assume what the register block guarantees: the active init table
+  // again. With I2C set, a write or readback whose response carries an error is a failed attempt
+  // too, and a sample read with an error starts INIT again (doc/accel_i2c.rst, section 8).
+  // Counting starts afresh at a restart, while the sensor is disabled, at the stale event (the
+  // watchdog starts INIT again) and at a failed sample read. A transfer granted before such a
+  // start is not counted. The checks assume what the register block guarantees: the active init table
   // changes only with a restart or while the sensor is disabled.
   localparam int unsigned PosW = $clog2(InitEntries + 1);
   localparam logic [2:0] FailLimit = 3'(InitRetries + 1);
@@ -512,10 +589,15 @@ module ivory_sensor_ctrl
   logic mon_start;
   logic mon_grant;
   logic mon_maint_req;
-  // Granted, done not seen yet; counted (not discarded by a start); a readback.
+  // The response at done_i carries an error (I2C only), and it ends a sample read.
+  logic mon_error;
+  logic mon_data_error;
+  logic [7:0] mon_first_byte;
+  // Granted, done not seen yet; counted (not discarded by a start); a readback; a sample read.
   logic open_q;
   logic open_counted_q;
   logic open_readback_q;
+  logic open_data_q;
   // Next table position to look at, and the entry whose write was granted last.
   logic [PosW-1:0] pos_q;
   logic expect_readback_q;
@@ -540,11 +622,20 @@ module ivory_sensor_ctrl
   logic write_as_table;
   logic readback_as_table;
 
-  assign mon_start = restart_i || !cfg_i.enable || event_o.stale;
+  if (I2C) begin : gen_monitor_response
+    assign mon_error = done_i && rdata_i.err != ERR_NONE;
+    assign mon_first_byte = rdata_i.rdata[0];
+  end else begin : gen_monitor_response
+    assign mon_error = 1'b0;
+    assign mon_first_byte = rdata_i[0];
+  end
+
+  assign mon_data_error = mon_error && open_q && open_data_q;
+  assign mon_start = restart_i || !cfg_i.enable || event_o.stale || mon_data_error;
   assign mon_grant = grant_i && req_valid_o;
   assign mon_maint_req = req_o.cls == ClassMaint;
   assign req_command = {req_o.cls, req_o.cmd};
-  assign readback_differs = ((rdata_i[0] ^ cur_data_q) & cur_mask_q) != '0;
+  assign readback_differs = ((mon_first_byte ^ cur_data_q) & cur_mask_q) != '0;
 
   always_comb begin
     next_found_m = 1'b0;
@@ -574,6 +665,7 @@ module ivory_sensor_ctrl
       open_q <= 1'b0;
       open_counted_q <= 1'b0;
       open_readback_q <= 1'b0;
+      open_data_q <= 1'b0;
       pos_q <= '0;
       expect_readback_q <= 1'b0;
       cur_entry_q <= '0;
@@ -594,6 +686,7 @@ module ivory_sensor_ctrl
         open_q <= 1'b1;
         open_counted_q <= !mon_start && mon_maint_req;
         open_readback_q <= req_o.cmd.read;
+        open_data_q <= !mon_maint_req;
       end else if (done_i) begin
         open_q <= 1'b0;
       end
@@ -609,9 +702,9 @@ module ivory_sensor_ctrl
         cur_addr_q <= next_addr_m;
         cur_data_q <= next_data_m;
         cur_mask_q <= next_mask_m;
-      end else if (done_i && open_q && open_counted_q && open_readback_q) begin
+      end else if (done_i && open_q && open_counted_q && (open_readback_q || mon_error)) begin
         expect_readback_q <= 1'b0;
-        if (readback_differs) begin
+        if (readback_differs || mon_error) begin
           pos_q <= '0;
           failures_q <= (failures_q == '1) ? failures_q : failures_q + 3'd1;
         end else begin
@@ -759,6 +852,29 @@ module ivory_sensor_ctrl
   readback_differs_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_i && open_q && open_counted_q && open_readback_q && readback_differs);
+
+  if (I2C) begin : gen_i2c_checks
+    // One NACK event per NACKed response, in the cycle after it.
+    logic nack_seen_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nack_seen_q <= 1'b0;
+      end else begin
+        nack_seen_q <= done_i && rdata_i.err inside {ERR_ADDR_NACK, ERR_DATA_NACK};
+      end
+    end
+
+    nack_event_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> event_o.nack == nack_seen_q)
+    else $error("nack event %0b, NACKed response %0b", event_o.nack, nack_seen_q);
+
+    init_error_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) mon_error && open_q && open_counted_q);
+    data_error_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) mon_data_error);
+    nack_event_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) nack_seen_q);
+  end
   failed_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) failures_q == FailLimit);
 `endif
