@@ -124,27 +124,6 @@ clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
 
-# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
-I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
-I2C_TOP      := ivory_i2c_engine
-
-.PHONY: lint-i2c elab-i2c
-
-lint-i2c:
-	@$(call need,verilator)
-	@$(call need,slang)
-	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
-	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
-
-elab-i2c:
-	@$(call need,yosys)
-	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/$(I2C_TOP).log; \
-	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
-	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
-	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
-	  || { tail -n 40 $$log; exit 1; }
-
 # DS1626 thermometer controller ivory_temp3w: Verilator and slang lint, Yosys elaboration.
 TEMP3W_FILELIST := rtl/temp3w/temp3w.f
 TEMP3W_TOP      := ivory_temp3w
@@ -275,26 +254,34 @@ mutants:
 	@$(call need,verilator)
 	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
-# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
+# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list, for the
+# block's top and for the bit engine on its own (the engine's unit tests build it alone).
 I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
-I2C_TOP      := ivory_i2c_engine
+I2C_TOP      := ivory_accel_i2c_seq
+I2C_TOPS     := $(I2C_TOP) ivory_i2c_engine
 
 .PHONY: lint-i2c elab-i2c
 
 lint-i2c:
 	@$(call need,verilator)
 	@$(call need,slang)
-	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
-	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
+	@for top in $(I2C_TOPS); do \
+	  echo "verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $$top"; \
+	  verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $$top; \
+	  echo "slang -Werror -F $(I2C_FILELIST) --top $$top"; \
+	  slang -Werror -F $(I2C_FILELIST) --top $$top; \
+	done
 
 elab-i2c:
 	@$(call need,yosys)
 	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/$(I2C_TOP).log; \
-	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
-	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
-	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
-	  || { tail -n 40 $$log; exit 1; }
+	@for top in $(I2C_TOPS); do \
+	  log=$(BUILD)/elab/$$top.log; \
+	  echo "elab: $$top (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	  TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$$top ELAB_EXTRA="" \
+	    ELAB_RTLIL=$(BUILD)/elab/$$top.il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	    || { tail -n 40 $$log; exit 1; }; \
+	done
 
 # ---- I2C bit engine test tops (tests/accel_i2c/wrappers/): Verilator and slang lint ----
 # Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.

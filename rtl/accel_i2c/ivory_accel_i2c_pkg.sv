@@ -95,6 +95,12 @@ package ivory_accel_i2c_pkg;
   // Types passed to the reused units in place of the SPI block's
   // ---------------------------------------------------------------------------------------------
 
+  // What a sensor controller receives with done: the engine response's error and read bytes.
+  typedef struct packed {
+    i2c_err_e                      err;
+    logic [MaxBurstBytes-1:0][7:0] rdata;
+  } i2c_done_t;
+
   // One sensor's configuration as the register block holds it: the SPI block's fields and the
   // device address.
   typedef struct packed {
@@ -185,6 +191,35 @@ package ivory_accel_i2c_pkg;
     value.watchdog_cycles = cfg.watchdog_cycles;
     value.fifo_depth = cfg.fifo_depth;
     return value;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // CONFIG register fields of the I2C block (doc/accel_i2c.rst, section 6): [23:16], SCLK_DIV in
+  // the SPI block, is zero.
+  localparam int unsigned ConfigNumSensorsLsbI2c = 0;
+  localparam int unsigned ConfigNumSensorsWI2c = 4;
+  localparam int unsigned ConfigFifoDepthLsbI2c = 8;
+  localparam int unsigned ConfigGlitchLsbI2c = 24;
+  localparam int unsigned ConfigFieldWI2c = 8;
+
+  // Read-only words of the register block, from the configuration. CONFIG and I2C_TIMING show
+  // the low bits of each value; the bus timing and STRETCH_LIMIT are not part of CONFIG.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [AxilDataW-1:0] config_value_i2c(input i2c_cfg_t cfg);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    word[ConfigNumSensorsLsbI2c+:ConfigNumSensorsWI2c] = cfg.num_sensors[ConfigNumSensorsWI2c-1:0];
+    word[ConfigFifoDepthLsbI2c+:ConfigFieldWI2c] = cfg.fifo_depth[ConfigFieldWI2c-1:0];
+    word[ConfigGlitchLsbI2c+:ConfigFieldWI2c] = cfg.glitch_cycles[ConfigFieldWI2c-1:0];
+    return word;
+  endfunction
+
+  function automatic logic [AxilDataW-1:0] i2c_timing_value(input i2c_cfg_t cfg);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    word[TimingSclLowLsb+:ConfigFieldWI2c] = cfg.scl_low_cycles[ConfigFieldWI2c-1:0];
+    word[TimingSclHighLsb+:ConfigFieldWI2c] = cfg.scl_high_cycles[ConfigFieldWI2c-1:0];
+    return word;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
