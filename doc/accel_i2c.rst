@@ -497,6 +497,27 @@ As the SPI block's (doc/accel_seq.rst, sections 5, 6, 8, 9), with the I2C respon
 - a NACK (address or data) raises the sensor's NACK event; BUS_STUCK is counted once per
   response by the register block from the engine's response.
 
+Cycle by cycle, with c the cycle in which the engine's ``rsp_valid_o`` is high:
+
+=========  ======================================================================================
+cycle      what happens
+=========  ======================================================================================
+c          the response is on ``rsp_o``; at the closing edge the scheduler takes it and the
+           top's ``done_err_q`` takes ``err``
+c + 1      the owner's ``done_i`` is high, with ``rdata_i`` = {``err``, read bytes}; the frame
+           builder sees the scheduler's ``frame_valid_o`` only if ``err`` is none; the
+           controller decides at the closing edge: INIT goes to the retry (or FAILED), RUN
+           and POLL to INIT
+c + 2      the controller is in its new state; the sensor's NACK event pulse (``err`` ADDR or
+           DATA NACK) is high, and the register block counts it (NACK_COUNT, STATUS.NACK,
+           IRQ NACK)
+=========  ======================================================================================
+
+The NACK event is raised for every NACKed response of the sensor, also one that a restart
+discards. A failed sample read in the cycle in which the watchdog expires counts as the
+watchdog's: stale event and init. ``done_err_q`` holds from one response to the next; the
+controllers read it only with ``done_i``.
+
 The stuck-INT window after a completed read is ``StuckWindowCycles`` (12) cycles, the SPI
 block's 2H at its default. The ADXL345 clears DATA_READY when the data registers are read,
 so INT has fallen by the STOP.
@@ -513,7 +534,9 @@ axis assembly). FORMAT is the verified DATA_FORMAT, 0x0F with the default table.
 Default configuration, no clock stretching, bus otherwise idle. The fixed parts are the SPI
 block's (doc/accel_seq.rst, section 12): 10 cycles from the pin to the qualify pulse, about
 3 from there to the accepting edge, about 4 from the response to tvalid. Figures here are
-computed from section 4.4, not measured.
+computed from section 4.4, not measured. The top's adapter between scheduler and engine
+(section 11) adds no cycle: the device address and the frame gate are combinational from
+flops.
 
 =======================================  ============  ======================================
 target                                   limit         budget
@@ -540,10 +563,15 @@ The SPI block's ports, behaviour, register map, tests and measured figures stay 
 are. The SPI structs (``ivory_accel_pkg``) do not change, because the SPI unit tests check
 their widths at the ports. The I2C block passes its own struct types through the units'
 type parameters; a unit that reads or writes an I2C-only field does so inside a generate
-branch selected by a new parameter whose default is the SPI behaviour, and a new input
-port has a default value, so the SPI top and the SPI test wrappers compile unchanged.
-Verilator, slang and Yosys (``read_slang``) were each run on a small probe of both
-mechanisms and accepted them.
+branch, or a procedural branch, selected by a new parameter whose default is the SPI
+behaviour, so the SPI top and the SPI test wrappers compile unchanged.
+
+The units of the SPI top get no new ports. Yosys (``read_slang``, ``synth -flatten``) gives
+the same logic a different cell count as soon as the elaborated design gains any object,
+even an unused input with a default value; with no new port and the SPI code left in place,
+the SPI top synthesizes to the same cell statistics as before the generalisation. Where
+I2C needs more at a unit's boundary, an existing port takes an I2C type, or the I2C top
+does it between the units.
 
 The reused units take the SPI configuration struct ``accel_cfg_t``; the I2C top derives
 it from ``CFG``: ``num_sensors``, ``glitch_cycles``, ``watchdog_cycles``, ``fifo_depth``
@@ -558,16 +586,18 @@ unit                     reuse               what changes
 ``ivory_int_qualifier``  as is               --
 ``ivory_frame_builder``  as is               --
 ``ivory_stream_fifo``    as is               --
-``ivory_sensor_ctrl``    generalised         input ``done_err_i`` (response error, default
-                                             none): an error on an init access is a failed
-                                             attempt, on a data read init again; event type
+``ivory_sensor_ctrl``    generalised         parameter ``I2C`` (default 0) with
+                                             ``ERR_NONE``, ``ERR_ADDR_NACK``,
+                                             ``ERR_DATA_NACK`` (the top passes the engine's
+                                             codes); type parameter ``rdata_t`` of
+                                             ``rdata_i`` (SPI: the six read bytes; I2C:
+                                             ``i2c_done_t``, {``err``, ``rdata``}): an error
+                                             on an init access is a failed attempt, on a data
+                                             read init again; event type
                                              ``i2c_sensor_event_t`` with ``nack`` (SPI:
                                              ``sensor_event_t``, no such field)
-``ivory_scheduler``      generalised         engine types ``i2c_req_t``/``i2c_rsp_t``; input
-                                             ``dev_addr_i[N]`` (default zero) copied into the
-                                             request's ``dev_addr`` for the owner; the
-                                             response's ``err`` passed to the owner with
-                                             ``done`` and a frame only when ``err`` is none
+``ivory_scheduler``      as is               SPI request and response types; the top adapts
+                                             them to the engine (below)
 ``ivory_csr``            generalised         parameters for ID, CONFIG word, POLL_PERIOD and
                                              init-table reset values; behind one parameter
                                              (default off): DEVICE_ADDR shadow and active
@@ -577,12 +607,30 @@ unit                     reuse               what changes
                                              ``bus_stuck_i``, bus levels
 ``ivory_spi3w_engine``   not used            --
 ``ivory_i2c_engine``     new                 section 4
-``ivory_accel_i2c_seq``  new                 top: flat ports, reset synchronizer, instances
-                                             and wiring
-``ivory_accel_i2c_pkg``  new                 ``i2c_cfg_t``, request/response, I2C sensor
-                                             configuration and event types, register offsets
-                                             added, constants
+``ivory_accel_i2c_seq``  new                 top: flat ports, reset synchronizer, instances,
+                                             wiring, the adapter below
+``ivory_accel_i2c_pkg``  new                 ``i2c_cfg_t``, request/response, ``i2c_done_t``,
+                                             I2C sensor configuration and event types,
+                                             register offsets added, CONFIG and I2C_TIMING
+                                             words (``config_value_i2c``,
+                                             ``i2c_timing_value``), constants
 =======================  ==================  =================================================
+
+The adapter in the top, between the scheduler's ``spi_req_t``/``spi_rsp_t`` and the
+engine's ``i2c_req_t``/``i2c_rsp_t``:
+
+- **request**: ``sensor`` and ``cmd`` from the scheduler, ``dev_addr`` =
+  ``dev_addr_o[sensor]`` of the register block (the active DEVICE_ADDR, which changes only
+  at an apply; no apply is taken between a grant and its response, so the request holds
+  while it waits for ``req_ready_o``);
+- **response**: ``sensor``, ``read`` and ``rdata`` to the scheduler; ``err`` into the flop
+  ``done_err_q`` at the response edge, so that it stands beside the scheduler's ``done_o``
+  and ``frame_valid_o`` one cycle later (section 8); ``ack`` is not used (``err`` sums it
+  up);
+- **frame gate**: the frame builder takes the scheduler's frame only when ``done_err_q`` is
+  none;
+- **register block events**: ``bus_stuck_i`` = ``rsp_valid_o`` AND ``err`` = BUS_STUCK,
+  ``bus_clear_i`` = the engine's ``bus_clear_o``, the line levels from the engine.
 
 rtl/accel_i2c/accel_i2c.f names every file the block needs: the SPI package, the
 rtl/common wrappers, the reused units from rtl/accel_seq/, and the I2C files.

@@ -116,7 +116,7 @@ module ivory_accel_i2c_seq
   logic              [   NumSensors-1:0][   TimeW-1:0] int_timestamp;
   logic              [   NumSensors-1:0]               int_sync;
 
-  i2c_sensor_cfg_t   [   NumSensors-1:0]               sensor_cfg;
+  sensor_cfg_t       [   NumSensors-1:0]               sensor_cfg;
   logic              [   NumSensors-1:0]               sensor_restart;
   sensor_status_t    [   NumSensors-1:0]               sensor_status;
   i2c_sensor_event_t [   NumSensors-1:0]               sensor_event;
@@ -149,7 +149,7 @@ module ivory_accel_i2c_seq
 
     ivory_sensor_ctrl #(
         .CFG          (SeqCfg),
-        .cfg_t        (i2c_sensor_cfg_t),
+        .cfg_t        (sensor_cfg_t),
         .req_t        (sensor_req_t),
         .status_t     (sensor_status_t),
         .event_t      (i2c_sensor_event_t),
@@ -355,7 +355,7 @@ module ivory_accel_i2c_seq
       .CFG                (SeqCfg),
       .req_t              (axil_req_t),
       .rsp_t              (axil_rsp_t),
-      .cfg_t              (i2c_sensor_cfg_t),
+      .cfg_t              (sensor_cfg_t),
       .status_t           (sensor_status_t),
       .event_t            (i2c_sensor_event_t),
       .I2C_REGS           (1'b1),
@@ -396,14 +396,18 @@ module ivory_accel_i2c_seq
 
 `ifndef SYNTHESIS
   // Bus ownership: a sensor owns the bus from its grant to its done; at most one at a time.
-  logic [NumSensors-1:0] owner_q;
+  logic     [NumSensors-1:0] owner_q;
   // The pins and the units' outputs one edge earlier.
-  logic [     BeatW-1:0] tdata_past_q;
-  logic                  rdata_stall_q;
-  logic [ AxilDataW-1:0] rdata_past_q;
-  logic [           1:0] rresp_past_q;
-  logic                  bresp_stall_q;
-  logic [           1:0] bresp_past_q;
+  logic     [     BeatW-1:0] tdata_past_q;
+  logic                      rdata_stall_q;
+  logic     [ AxilDataW-1:0] rdata_past_q;
+  logic     [           1:0] rresp_past_q;
+  logic                      bresp_stall_q;
+  logic     [           1:0] bresp_past_q;
+  logic                      rsp_valid_past_q;
+  i2c_err_e                  rsp_err_past_q;
+  logic                      grant_onehot;
+  logic                      done_onehot;
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -414,13 +418,18 @@ module ivory_accel_i2c_seq
   end
 
   always_ff @(posedge clk_i) begin
-    tdata_past_q  <= m_axis_tdata;
+    tdata_past_q <= m_axis_tdata;
     rdata_stall_q <= s_axil_rvalid && !s_axil_rready;
-    rdata_past_q  <= s_axil_rdata;
-    rresp_past_q  <= s_axil_rresp;
+    rdata_past_q <= s_axil_rdata;
+    rresp_past_q <= s_axil_rresp;
     bresp_stall_q <= s_axil_bvalid && !s_axil_bready;
-    bresp_past_q  <= s_axil_bresp;
+    bresp_past_q <= s_axil_bresp;
+    rsp_valid_past_q <= eng_rsp_valid;
+    rsp_err_past_q <= eng_rsp.err;
   end
+
+  assign grant_onehot = $onehot(sensor_grant);
+  assign done_onehot  = $onehot(sensor_done);
 
   // The synchronized reset, not the pin, releases the units; checks start after it.
   one_owner_a :
@@ -429,33 +438,24 @@ module ivory_accel_i2c_seq
 
   grant_when_free_a :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-      sensor_grant != '0 |-> (owner_q & ~sensor_done) == '0 && $onehot(
-      sensor_grant
-  ))
+      sensor_grant != '0 |-> grant_onehot && (owner_q & ~sensor_done) == '0)
   else $error("grant while sensor %b owns the bus", owner_q);
 
   done_to_owner_a :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) sensor_done != '0 |-> $onehot(
-      sensor_done
-  ) && (sensor_done & ~owner_q) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      sensor_done != '0 |-> done_onehot && (sensor_done & ~owner_q) == '0)
   else $error("done %b to a sensor that does not own the bus (%b)", sensor_done, owner_q);
 
   // The error a controller reads with its done is that of the response just before it.
   done_err_of_response_a :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-      eng_rsp_valid |=> sensor_done != '0 && done_err_q == $past(
-      eng_rsp.err
-  ))
+      rsp_valid_past_q |-> sensor_done != '0 && done_err_q == rsp_err_past_q)
   else $error("done without the error of the response it ends");
 
   // A frame only for a DATA read whose response had no error.
   frame_only_without_error_a :
   assert property (@(posedge clk_i) disable iff (!rst_sync_n)
-      frame_valid |-> sched_frame_valid && $past(
-      eng_rsp_valid
-  ) && $past(
-      eng_rsp.err
-  ) == I2cErrNone)
+      frame_valid |-> sched_frame_valid && rsp_valid_past_q && rsp_err_past_q == I2cErrNone)
   else $error("frame after a response with an error");
 
   // The engine request names its owner and the owner's device address.

@@ -559,10 +559,6 @@ module ivory_sensor_ctrl
 
     assign event_o = event_q | nack_only;
     assign unused_rdata = ^rdata_i.rdata[MaxBurstBytes-1:1];
-
-    // The register block holds the device address; the controller does not use it.
-    logic unused_dev_addr;
-    assign unused_dev_addr = ^cfg_i.dev_addr;
   end else begin : gen_event
     assign event_o = event_q;
     assign unused_rdata = ^rdata_i[MaxBurstBytes-1:1];
