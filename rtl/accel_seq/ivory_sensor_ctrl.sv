@@ -740,6 +740,17 @@ module ivory_sensor_ctrl
   always_comb begin
     if (rst_ni) begin
       inv_outstanding_f : assert (outstanding_q == open_q);
+      // A counted transfer is an init access; a transfer outstanding in RUN or POLL is a
+      // sample read (the I2C error rules tell the two apart by the class granted).
+      inv_counted_is_maint_f : assert (!(open_counted_q && open_data_q));
+      // FAILED is entered at a response and takes no grant.
+      inv_failed_idle_f : assert (state_q != SensFailed || !outstanding_q);
+      // A response still due in the scan belongs to a transfer from before a (re)start.
+      inv_scan_outstanding_f :
+      assert (!(state_q == SensInit && scan_q && outstanding_q) ||
+          (entry_q == EntryFirst && attempts_q == '0));
+      inv_stream_data_f :
+      assert (!((state_q == SensRun || state_q == SensPoll) && outstanding_q) || open_data_q);
       inv_no_pending_when_idle_f :
       assert (!(state_q inside {SensDisabled, SensFailed}) || !pending_q);
       inv_no_pending_in_scan_f : assert (!(state_q == SensInit && scan_q && pending_q));
