@@ -632,6 +632,11 @@ engine's ``i2c_req_t``/``i2c_rsp_t``:
 - **register block events**: ``bus_stuck_i`` = ``rsp_valid_o`` AND ``err`` = BUS_STUCK,
   ``bus_clear_i`` = the engine's ``bus_clear_o``, the line levels from the engine.
 
+The sensor controller's port-level checks are proved by k-induction in the I2C
+configuration, with a free response error at every done
+(``tests/accel_i2c/formal/formal_sensor_ctrl_i2c.sby``, ``make formal``), as in the SPI one
+(``formal_sensor_ctrl``).
+
 rtl/accel_i2c/accel_i2c.f names every file the block needs: the SPI package, the
 rtl/common wrappers, the reused units from rtl/accel_seq/, and the I2C files.
 
