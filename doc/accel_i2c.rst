@@ -86,7 +86,7 @@ field                  default   legal range             meaning
 ``scl_high_cycles``    50        >= 45                   Hc: SCL high phase, counted from SCL
                                                          seen high (1.0 us)
 (both)                           L + Hc >= 125           SCL period at least 2.5 us (400 kHz)
-``glitch_cycles``      8         >= 1                    high samples that qualify INT (160 ns)
+``glitch_cycles``      8         1 .. 255                high samples that qualify INT (160 ns)
 ``watchdog_cycles``    125,000   >= 1                    two 800 Hz periods without data-ready
 ``fifo_depth``         16        2 .. 32                 sample FIFO entries
 ``stretch_limit``      50,000    >= 16                   cycles SCL may stay low after the master

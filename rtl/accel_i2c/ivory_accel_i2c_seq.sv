@@ -68,8 +68,10 @@ module ivory_accel_i2c_seq
   if (CFG.scl_low_cycles + CFG.scl_high_cycles < MinSclPeriodCycles) begin : g_bad_scl_period
     $error("CFG.scl_low_cycles + CFG.scl_high_cycles must be at least %0d", MinSclPeriodCycles);
   end
-  if (CFG.glitch_cycles < MinGlitchCycles) begin : g_bad_glitch_cycles
-    $error("CFG.glitch_cycles must be at least %0d", MinGlitchCycles);
+  // The upper limit is that of the 8-bit field in the CONFIG register.
+  if (CFG.glitch_cycles < MinGlitchCycles || CFG.glitch_cycles > MaxGlitchCycles)
+  begin : g_bad_glitch_cycles
+    $error("CFG.glitch_cycles must be %0d..%0d", MinGlitchCycles, MaxGlitchCycles);
   end
   if (CFG.watchdog_cycles < 1) begin : g_bad_watchdog_cycles
     $error("CFG.watchdog_cycles must be at least 1");
