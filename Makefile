@@ -37,8 +37,8 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-temp3w \
-  lint-temp3w-tb coverage-lint
+lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-i2c-top-tb \
+  lint-temp3w lint-temp3w-tb coverage-lint
 
 lint-verilator:
 	@$(call need,verilator)
@@ -144,6 +144,27 @@ elab-i2c:
 	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
 	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
 	  || { tail -n 40 $$log; exit 1; }
+
+# ---- I2C sequencer test top (tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv): Verilator and slang lint ----
+# One build per configuration the top-level tests build through the wrapper
+# (tests/accel_i2c/test_i2c_top_streaming.py: NUM_SENSORS 1, and 8 with the 400 Hz watchdog).
+I2C_TOP_TB_COMMON := GLITCH_CYCLES=8,FIFO_DEPTH=16,SCL_LOW_CYCLES=75,SCL_HIGH_CYCLES=50,STRETCH_LIMIT=50000
+I2C_TOP_TB_BUILDS := NUM_SENSORS=1,WATCHDOG_CYCLES=125000,$(I2C_TOP_TB_COMMON) \
+  NUM_SENSORS=8,WATCHDOG_CYCLES=250000,$(I2C_TOP_TB_COMMON)
+
+.PHONY: lint-i2c-top-tb
+
+lint-i2c-top-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@wrapper=tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv; \
+	for params in $(I2C_TOP_TB_BUILDS); do \
+	  gflags=$$(echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall -F $(I2C_FILELIST) $$wrapper --top-module tb_accel_i2c_cfg $$gflags"; \
+	  verilator --lint-only -Wall -F $(I2C_FILELIST) $$wrapper --top-module tb_accel_i2c_cfg $$gflags; \
+	  echo "slang -Werror -F $(I2C_FILELIST) $$wrapper --top tb_accel_i2c_cfg $$gflags"; \
+	  slang -Werror -F $(I2C_FILELIST) $$wrapper --top tb_accel_i2c_cfg $$gflags; \
+	done
 
 # DS1626 thermometer controller ivory_temp3w: Verilator and slang lint, Yosys elaboration.
 TEMP3W_FILELIST := rtl/temp3w/temp3w.f

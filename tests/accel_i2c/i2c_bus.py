@@ -118,12 +118,18 @@ class I2cBus:
     (specification, section 4.2): the master's change reaches the pin before the next edge.
     """
 
-    def __init__(self, dut, rng, clock_phase_ps, rise_ns=19.999, fall_ns=19.999):
+    def __init__(self, dut, rng, clock_phase_ps, rise_ns=19.999, fall_ns=19.999, prefix=""):
+        # prefix: the pins are <prefix>scl_i, <prefix>sda_i, <prefix>scl_oe_o, <prefix>sda_oe_o
+        # ("" for the engine's test tops, "i2c_" for the block's top).
         self.dut = dut
+        self.scl_oe = getattr(dut, f"{prefix}scl_oe_o")
+        self.sda_oe = getattr(dut, f"{prefix}sda_oe_o")
         rise_ps = int(round(rise_ns * 1000))
         fall_ps = int(round(fall_ns * 1000))
-        self.scl = OpenDrainLine("scl", dut.scl_i, rng, clock_phase_ps, rise_ps, fall_ps)
-        self.sda = OpenDrainLine("sda", dut.sda_i, rng, clock_phase_ps, rise_ps, fall_ps)
+        scl_pin = getattr(dut, f"{prefix}scl_i")
+        sda_pin = getattr(dut, f"{prefix}sda_i")
+        self.scl = OpenDrainLine("scl", scl_pin, rng, clock_phase_ps, rise_ps, fall_ps)
+        self.sda = OpenDrainLine("sda", sda_pin, rng, clock_phase_ps, rise_ps, fall_ps)
         self._tasks = []
 
     def set_delays(self, rise_ns, fall_ns):
@@ -137,11 +143,11 @@ class I2cBus:
 
     def start(self):
         """Follow the master's output enables (X counts as released: reset holds them)."""
-        self.scl.set_master(read_bit(self.dut.scl_oe_o) == 1)
-        self.sda.set_master(read_bit(self.dut.sda_oe_o) == 1)
+        self.scl.set_master(read_bit(self.scl_oe) == 1)
+        self.sda.set_master(read_bit(self.sda_oe) == 1)
         self._tasks = [
-            cocotb.start_soon(self._follow(self.dut.scl_oe_o, self.scl)),
-            cocotb.start_soon(self._follow(self.dut.sda_oe_o, self.sda)),
+            cocotb.start_soon(self._follow(self.scl_oe, self.scl)),
+            cocotb.start_soon(self._follow(self.sda_oe, self.sda)),
         ]
 
     def stop(self):

@@ -6,11 +6,12 @@ specification (START, repeated START, STOP, ACK in the ninth clock).
 from __future__ import annotations
 
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import Timer
 
-from i2c_bus import now_ps
+from i2c_bus import now_ns, now_ps
 
 ADDR_ALT_LOW = 0x53
 ADDR_ALT_HIGH = 0x1D
@@ -28,6 +29,7 @@ REG_FIFO_STATUS = 0x39
 DEVID_VALUE = 0xE5
 BW_RATE_RESET = 0x0A
 INT_DATA_READY = 0x80
+POWER_CTL_MEASURE = 0x08
 
 # Registers whose writes the part ignores: DEVID, INT_SOURCE, the data and FIFO status.
 READ_ONLY_REGS = frozenset([REG_DEVID, REG_INT_SOURCE, REG_FIFO_STATUS] + list(range(0x32, 0x38)))
@@ -46,6 +48,16 @@ ACK_RECEIVE = "ack_receive"
 TRANSMIT = "transmit"
 MASTER_ACK = "master_ack"
 IGNORE = "ignore"
+
+
+@dataclass
+class Sample:
+    """One data-ready sample the target's data-ready generator produced."""
+
+    bytes6: list
+    int_rise_ns: float | None  # None: INT was already high (the last sample was not read)
+    read_ns: float | None = None
+    read_bytes: list | None = None
 
 
 def power_on_registers():
@@ -79,12 +91,16 @@ class Adxl345I2cTarget:
       hold_sda_falls      SDA pulled low until this many more SCL falls have passed
     """
 
-    def __init__(self, bus, address, name="target", seed=0, int_pin=None):
+    def __init__(self, bus, address, name="target", seed=0, int_pin=None, int_set=None):
+        # INT goes to int_pin (a handle, written at once) or through int_set(level), which
+        # returns the time in ns at which the change reaches the pin (a top-level bench's
+        # asynchronous arrival).
         self.bus = bus
         self.address = address
         self.name = name
         self.rng = random.Random(seed)
         self.int_pin = int_pin
+        self.int_set = int_set
         self.regs = power_on_registers()
         self.nack_address = False
         self.nack_read_address = False
@@ -112,6 +128,12 @@ class Adxl345I2cTarget:
         self.stretching = False
         self.int_level = 0
         self._read_data_regs = set()
+        # Data-ready generator (start_data_ready): samples as the part produced them.
+        self.samples: list[Sample] = []
+        self._data_ready_task = None
+        self._sample_source = None
+        self._deferred_sample = None
+        self.addressed = False  # between this target's address ACK and the STOP or Sr
         # Records.
         self.transfers: list[dict] = []
         self.writes: list[tuple[int, int]] = []
@@ -139,12 +161,63 @@ class Adxl345I2cTarget:
         self.bus.scl.pull(self.name, False)
 
     def new_sample(self, values):
-        """Load six data bytes into DATAX0..DATAZ1 and raise INT (DATA_READY)."""
+        """Load six data bytes into DATAX0..DATAZ1 and raise INT (DATA_READY); returns the time
+        the INT change reaches the pin."""
         for offset, value in enumerate(values):
             self.regs[REG_DATAX0 + offset] = value & 0xFF
         self._read_data_regs = set()
         self.regs[REG_INT_SOURCE] |= INT_DATA_READY
-        self._set_int(1)
+        return self._set_int(1)
+
+    def start_data_ready(self, period_ns, phase_ns=0, sample_source=None):
+        """Produce a sample every period_ns from phase_ns on, while POWER_CTL measures and
+        INT_ENABLE enables DATA_READY (ADXL345 data sheet, register map). A sample that comes
+        while the master reads this target waits for the STOP: the part holds its data
+        registers during a multiple-byte read. Each sample is kept in samples."""
+        self.stop_data_ready()
+        self._sample_source = sample_source
+        self._data_ready_task = cocotb.start_soon(self._data_ready_loop(period_ns, phase_ns))
+
+    def stop_data_ready(self):
+        if self._data_ready_task is not None:
+            self._data_ready_task.cancel()
+            self._data_ready_task = None
+        self._deferred_sample = None
+
+    def data_ready_enabled(self):
+        return bool(self.regs[REG_POWER_CTL] & POWER_CTL_MEASURE) and bool(
+            self.regs[REG_INT_ENABLE] & INT_DATA_READY
+        )
+
+    def _next_sample(self):
+        if self._sample_source is not None:
+            values = list(self._sample_source())
+        else:
+            values = [self.rng.randrange(256) for _ in range(len(DATA_REGS))]
+        if len(values) != len(DATA_REGS) or any(not 0 <= value <= 255 for value in values):
+            raise ValueError(f"{self.name}: a sample is six bytes, got {values}")
+        return values
+
+    async def _data_ready_loop(self, period_ns, phase_ns):
+        if phase_ns > 0:
+            await Timer(phase_ns, unit="ns")
+        while True:
+            if self.data_ready_enabled():
+                values = self._next_sample()
+                if self.addressed:
+                    self._deferred_sample = values  # newest sample wins
+                else:
+                    self.load_sample(values)
+            await Timer(period_ns, unit="ns")
+
+    def load_sample(self, values):
+        """A sample now, recorded in samples as the generator's are; returns the time the
+        INT change reaches the pin."""
+        was_low = not self.int_level
+        arrival = self.new_sample(values)
+        self.samples.append(Sample(bytes6=list(values), int_rise_ns=arrival if was_low else None))
+        return arrival
+
 
     def close_record(self):
         """The bench's word that the master gave the transfer up (reset, a stuck bus): the
@@ -164,8 +237,11 @@ class Adxl345I2cTarget:
 
     def _set_int(self, level):
         self.int_level = level
+        if self.int_set is not None:
+            return self.int_set(level)
         if self.int_pin is not None:
             self.int_pin.value = level
+        return now_ns()
 
     def _apply_sda(self):
         low = self.sda_low_wanted or self.sda_stuck or self.hold_sda_active
@@ -242,7 +318,7 @@ class Adxl345I2cTarget:
         if not repeated:
             # Clocks are counted from the START; a repeated START goes on counting.
             self.falls = 0
-            self.current = {"segments": [], "stopped": False}
+            self.current = {"segments": [], "stopped": False, "start_ps": now_ps(), "end_ps": None}
             self.transfers.append(self.current)
 
     def _stop(self):
@@ -250,16 +326,28 @@ class Adxl345I2cTarget:
         self.phase = IDLE
         if self.current is not None:
             self.current["stopped"] = True
+            self.current["end_ps"] = now_ps()
         self.current = None
         # A STOP with the target still driving would be a broken bus: release anyway.
         self._release_now()
 
     def _end_transfer(self, repeated):
         # DATA_READY clears once the burst has read every data register (STOP or Sr ends it).
-        if self._read_data_regs >= DATA_REGS and self.int_level:
+        burst_read = self._read_data_regs >= DATA_REGS
+        if burst_read and self.int_level:
             self.regs[REG_INT_SOURCE] &= ~INT_DATA_READY
             self._set_int(0)
+        if burst_read and self.samples and self.samples[-1].read_ns is None:
+            # Only the sample in the registers is read; an older unread one was overrun.
+            segment = self._segment()
+            self.samples[-1].read_ns = now_ns()
+            self.samples[-1].read_bytes = list(segment["sent"]) if segment else None
         self._read_data_regs = set()
+        self.addressed = False
+        if self._deferred_sample is not None and not self.addressed:
+            values = self._deferred_sample
+            self._deferred_sample = None
+            self.load_sample(values)
 
     def _segment(self):
         return self.current["segments"][-1] if self.current and self.current["segments"] else None
@@ -339,6 +427,7 @@ class Adxl345I2cTarget:
         if not acked:
             self.phase = IGNORE
             return
+        self.addressed = True
         self.phase = ACK_ADDRESS
         self.rx_index = 0
         self._drive_later(True)
