@@ -576,6 +576,8 @@ class I2cTopBench:
             self.scoreboard.check(expectation)
         except AssertionError as error:
             problems.append(str(error))
+        figures = ", ".join(f"{name} {value:.0f} ns" for name, value in sorted(self.monitor.measured.items()))
+        self.dut._log.info("I2C monitor: %d transfers; extreme figures: %s", len(self.monitor.transfers), figures)
         if problems:
             raise AssertionError("\n".join(problems))
         return expectation

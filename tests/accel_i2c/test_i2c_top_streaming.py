@@ -341,6 +341,12 @@ async def eight_sensors(dut):
     # The first grant goes to slot 0, the second to slot 1: the apply lands before slot 2's.
     applied = await bench.set_device_addresses(range(2, bench.num_sensors))
     errors = []
+    early = [transfer for transfer in bench.monitor.transfers if transfer["start_ps"] / 1000 < applied]
+    if len(early) > 2:
+        errors.append(
+            f"{len(early)} transfers started before the DEVICE_ADDR apply finished at {applied:.0f} ns:"
+            " slots 2..7 may have used a reset address"
+        )
     for slot in range(bench.num_sensors):
         got = await bench.read_reg(bench.sensor_reg(slot, SENS_DEVICE_ADDR))
         if got != addresses[slot]:
