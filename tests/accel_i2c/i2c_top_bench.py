@@ -420,6 +420,27 @@ class I2cTopBench:
             step=50,
         )
 
+    def init_errors(self, sensor):
+        """One slot's init on the wire: every table entry written once with a one-byte write
+        and read back once with a one-byte read, in order (sections 6 and 7); the target's
+        register writes are the table's and each readback returned the value written."""
+        transactions = self.transactions(sensor)
+        errors = model.check_init_transactions(sensor, transactions, self.table)
+        want = model.init_writes(self.table)
+        target = self.targets[sensor]
+        if target.writes[: len(want)] != want:
+            errors.append(f"sensor {sensor}: the target saw writes {target.writes}, expected {want}")
+        readbacks = transactions[1:INIT_ACCESSES:2]
+        if len(readbacks) != len(self.table):
+            errors.append(f"sensor {sensor}: {len(readbacks)} readbacks for {len(self.table)} entries")
+        for entry, readback in zip(self.table, readbacks):
+            if list(readback["data"]) != [entry.data]:
+                errors.append(
+                    f"sensor {sensor}: readback of 0x{entry.addr:02X} returned {readback['data']},"
+                    f" written 0x{entry.data:02X}"
+                )
+        return errors
+
     def data_reads(self, sensor):
         return self.transactions(sensor)[INIT_ACCESSES:]
 

@@ -104,22 +104,7 @@ def check_arrival_phases(bench):
 
 
 def check_init(bench, sensor, errors):
-    """One slot's init on the wire: every entry written once and read back once, in order."""
-    transactions = bench.transactions(sensor)
-    errors += model.check_init_transactions(sensor, transactions, bench.table)
-    target = bench.targets[sensor]
-    want = model.init_writes(bench.table)
-    if target.writes != want:
-        errors.append(f"sensor {sensor}: the target saw writes {target.writes}, expected {want}")
-    readbacks = transactions[1:INIT_ACCESSES:2]
-    for entry, readback in zip(bench.table, readbacks):
-        if list(readback["data"]) != [entry.data]:
-            errors.append(
-                f"sensor {sensor}: readback of 0x{entry.addr:02X} returned {readback['data']},"
-                f" written 0x{entry.data:02X}"
-            )
-    if len(readbacks) != len(bench.table):
-        errors.append(f"sensor {sensor}: {len(readbacks)} readbacks for {len(bench.table)} entries")
+    errors += bench.init_errors(sensor)
 
 
 async def check_registers_after_init(bench, errors):
