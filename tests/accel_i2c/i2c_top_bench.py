@@ -263,7 +263,9 @@ class I2cTopBench:
         self.num_sensors = self.config["num_sensors"]
         self.timing = Timing(self.config)
         # The physical part on the bus for each slot; a slot's DEVICE_ADDR must name it.
-        self.addresses = list(default_addresses(self.num_sensors) if addresses is None else addresses)
+        if addresses is None:
+            addresses = default_addresses(self.num_sensors)
+        self.addresses = list(addresses)
         if len(self.addresses) != self.num_sensors:
             raise ValueError(f"{len(self.addresses)} target addresses for {self.num_sensors} slots")
         if len(set(self.addresses)) != len(self.addresses):
@@ -295,7 +297,9 @@ class I2cTopBench:
         dut = self.dut
         self.first_edge_ns = now_ns() + FIRST_EDGE_NS
         if len(dut.int_i) != self.num_sensors:
-            raise AssertionError(f"int_i is {len(dut.int_i)} wide, the build has {self.num_sensors} slots")
+            raise AssertionError(
+                f"int_i is {len(dut.int_i)} wide, the build has {self.num_sensors} slots"
+            )
         # As the SPI bench: the first evaluation sees the clock low, rst_ni high and test mode on,
         # then rst_ni falls before the first rising edge, so every flop is reset by an
         # asynchronous edge before any assertion samples it whatever its random power-up value.
@@ -380,7 +384,9 @@ class I2cTopBench:
         waited = 0
         while not condition():
             if waited >= limit_cycles:
-                raise AssertionError(f"{what}: not seen within {limit_cycles} cycles (at {now_ns():.0f} ns)")
+                raise AssertionError(
+                    f"{what}: not seen within {limit_cycles} cycles (at {now_ns():.0f} ns)"
+                )
             await self.cycles(step)
             waited += step
 
@@ -394,7 +400,8 @@ class I2cTopBench:
 
     async def wait_bus_quiet(self, quiet_cycles=200, limit_cycles=4 * ODR_CYCLES):
         def quiet():
-            return self.bus_idle() and now_ns() - self.last_transfer_end_ns() >= quiet_cycles * CLK_NS
+            since_ns = now_ns() - self.last_transfer_end_ns()
+            return self.bus_idle() and since_ns >= quiet_cycles * CLK_NS
 
         await self.wait_for(quiet, "a quiet bus", limit_cycles, step=10)
 
@@ -429,10 +436,14 @@ class I2cTopBench:
         want = model.init_writes(self.table)
         target = self.targets[sensor]
         if target.writes[: len(want)] != want:
-            errors.append(f"sensor {sensor}: the target saw writes {target.writes}, expected {want}")
+            errors.append(
+                f"sensor {sensor}: the target saw writes {target.writes}, expected {want}"
+            )
         readbacks = transactions[1:INIT_ACCESSES:2]
         if len(readbacks) != len(self.table):
-            errors.append(f"sensor {sensor}: {len(readbacks)} readbacks for {len(self.table)} entries")
+            errors.append(
+                f"sensor {sensor}: {len(readbacks)} readbacks for {len(self.table)} entries"
+            )
         for entry, readback in zip(self.table, readbacks):
             if list(readback["data"]) != [entry.data]:
                 errors.append(
@@ -460,7 +471,10 @@ class I2cTopBench:
                 phase = self.rng.randrange(period_ns // CLK_NS) * CLK_NS + OFF_EDGE_NS
             else:
                 phase = phases_ns[position]
-            source = healthy_source(random.Random(self.rng.random())) if sources is None else sources[position]
+            if sources is None:
+                source = healthy_source(random.Random(self.rng.random()))
+            else:
+                source = sources[position]
             self.targets[sensor].start_data_ready(period_ns, phase_ns=phase, sample_source=source)
 
     def stop_stream(self, sensors=None):
@@ -597,8 +611,12 @@ class I2cTopBench:
             self.scoreboard.check(expectation)
         except AssertionError as error:
             problems.append(str(error))
-        figures = ", ".join(f"{name} {value:.0f} ns" for name, value in sorted(self.monitor.measured.items()))
-        self.dut._log.info("I2C monitor: %d transfers; extreme figures: %s", len(self.monitor.transfers), figures)
+        figures = ", ".join(
+            f"{name} {value:.0f} ns" for name, value in sorted(self.monitor.measured.items())
+        )
+        self.dut._log.info(
+            "I2C monitor: %d transfers; extreme figures: %s", len(self.monitor.transfers), figures
+        )
         if problems:
             raise AssertionError("\n".join(problems))
         return expectation
@@ -611,7 +629,9 @@ class I2cTopBench:
         for sensor in range(self.num_sensors) if sensors is None else sensors:
             samples = self.targets[sensor].samples
             if len(samples) != per_sensor:
-                errors.append(f"sensor {sensor}: the target produced {len(samples)} samples, not {per_sensor}")
+                errors.append(
+                    f"sensor {sensor}: the target produced {len(samples)} samples, not {per_sensor}"
+                )
             unread = [index for index, sample in enumerate(samples) if sample.read_bytes is None]
             if unread:
                 errors.append(f"sensor {sensor}: samples {unread} never read")
@@ -624,13 +644,20 @@ class I2cTopBench:
                 errors.append(f"sensor {sensor}: samples {changed} read with other bytes")
             served = [list(sample.read_bytes or []) for sample in samples]
             if [list(read["data"]) for read in expectation.reads[sensor]] != served:
-                errors.append(f"sensor {sensor}: DATA reads on the bus differ from the target's samples")
+                errors.append(
+                    f"sensor {sensor}: DATA reads on the bus differ from the target's samples"
+                )
             rises = [run.rise_ns for run in expectation.runs[sensor] if run.qualifies]
             if rises != [sample.int_rise_ns for sample in samples]:
-                errors.append(f"sensor {sensor}: qualified INT rises differ from the target's samples")
+                errors.append(
+                    f"sensor {sensor}: qualified INT rises differ from the target's samples"
+                )
             seqs = [beat.fields["seq"] for beat in received.get(sensor, [])]
             if seqs != [index & 0xFF for index in range(per_sensor)]:
-                errors.append(f"sensor {sensor}: sequence {seqs[:8]}... is not 0..{per_sensor - 1} without a gap")
+                errors.append(
+                    f"sensor {sensor}: sequence {seqs[:8]}... is not 0..{per_sensor - 1}"
+                    " without a gap"
+                )
             if expectation.dropped(sensor):
                 errors.append(f"sensor {sensor}: {len(expectation.dropped(sensor))} beats dropped")
         if errors:

@@ -118,7 +118,10 @@ async def check_registers_after_init(bench, errors):
             want = 1 << 31 | entry.addr << 16 | entry.mask << 8 | entry.data
             got = await bench.read_reg(bench.sensor_reg(sensor, SENS_INIT_ENTRY0 + 4 * index))
             if got != want:
-                errors.append(f"sensor {sensor} INIT_ENTRY{index} reads 0x{got:08X}, section 7 gives 0x{want:08X}")
+                errors.append(
+                    f"sensor {sensor} INIT_ENTRY{index} reads 0x{got:08X}, section 7 gives"
+                    f" 0x{want:08X}"
+                )
         state = await bench.sensor_state(sensor)
         if state != STATE_RUN:
             errors.append(f"sensor {sensor}: STATE {state} after init, not RUN ({STATE_RUN})")
@@ -145,7 +148,8 @@ async def init_two_sensors(dut):
     for sensor in range(bench.num_sensors):
         check_init(bench, sensor, errors)
         if len(bench.transactions(sensor)) != INIT_ACCESSES:
-            errors.append(f"sensor {sensor}: {len(bench.transactions(sensor))} transfers, init has {INIT_ACCESSES}")
+            count = len(bench.transactions(sensor))
+            errors.append(f"sensor {sensor}: {count} transfers, init has {INIT_ACCESSES}")
     await check_registers_after_init(bench, errors)
     bench.finish()
     decoded = writes_of(decode_transfers(trace))
@@ -153,7 +157,9 @@ async def init_two_sensors(dut):
         got = [(register, value) for device, register, value in decoded if device == address]
         want = model.init_writes(bench.table)
         if got != want:
-            errors.append(f"sensor {sensor} (0x{address:02X}): sigrok-cli decoded {got}, expected {want}")
+            errors.append(
+                f"sensor {sensor} (0x{address:02X}): sigrok-cli decoded {got}, expected {want}"
+            )
     others = sorted({device for device, _, _ in decoded} - set(bench.addresses))
     if others:
         errors.append(f"sigrok-cli decoded writes to devices {others}")
@@ -222,7 +228,8 @@ async def latency(dut):
     await bench.cycles(200)
     bench.finish()
     assert worst_one <= LIMIT_ONE_SENSOR, (
-        f"one sensor: {worst_one} cycles from the INT pin to tvalid, the limit is {LIMIT_ONE_SENSOR}"
+        f"one sensor: {worst_one} cycles from the INT pin to tvalid, the limit is"
+        f" {LIMIT_ONE_SENSOR}"
     )
     assert worst_two <= LIMIT_TWO_SENSORS, (
         f"two sensors together: last tvalid {worst_two} cycles after the rise, the limit is"
@@ -253,11 +260,14 @@ async def glitch_filter(dut):
 
     def free(sensor):
         # A sensor with a long pulse not yet read gets no further pulse (it would overrun).
-        return len(bench.data_reads(sensor)) == long_pulses[sensor] and not bench.targets[sensor].addressed
+        read = len(bench.data_reads(sensor)) == long_pulses[sensor]
+        return read and not bench.targets[sensor].addressed
 
     for length in lengths:
         while True:
-            candidates = [sensor for sensor in range(bench.num_sensors) if length < glitch or free(sensor)]
+            candidates = [
+                sensor for sensor in range(bench.num_sensors) if length < glitch or free(sensor)
+            ]
             if candidates:
                 break
             await bench.cycles(50)
@@ -301,7 +311,8 @@ async def one_sensor_streaming(dut):
     """NUM_SENSORS = 1 (0x53): init, then six 800 Hz periods, every beat equal to the model."""
     bench = I2cTopBench(dut, name="n1")
     await bench.start()
-    await bench.stream_until([0], ONE_SENSOR_PERIODS, sources=[sample_source(random.Random(bench.rng.random()))])
+    source = sample_source(random.Random(bench.rng.random()))
+    await bench.stream_until([0], ONE_SENSOR_PERIODS, sources=[source])
     await bench.wait_bus_quiet()
     await bench.cycles(200)
     errors = []
@@ -314,7 +325,10 @@ async def one_sensor_streaming(dut):
 EIGHT_PERIODS = 3
 
 
-@cocotb.test(timeout_time=(9 * 40_000 + (EIGHT_PERIODS + 3) * 2 * ODR_CYCLES) * CLK_NS, timeout_unit="ns")
+EIGHT_TEST_CYCLES = 9 * 40_000 + (EIGHT_PERIODS + 3) * 2 * ODR_CYCLES  # 8 inits, then 400 Hz
+
+
+@cocotb.test(timeout_time=EIGHT_TEST_CYCLES * CLK_NS, timeout_unit="ns")
 async def eight_sensors(dut):
     """NUM_SENSORS = 8: two ADXL345 (0x53, 0x1D) and six ADXL345-class parts at other addresses.
     Slots 2..7 reset to the two ADXL345 addresses (section 6), so right after reset their
@@ -327,20 +341,25 @@ async def eight_sensors(dut):
     # The first grant goes to slot 0, the second to slot 1: the apply lands before slot 2's.
     applied = await bench.set_device_addresses(range(2, bench.num_sensors))
     errors = []
-    early = [transfer for transfer in bench.monitor.transfers if transfer["start_ps"] / 1000 < applied]
+    early = [
+        transfer for transfer in bench.monitor.transfers if transfer["start_ps"] / 1000 < applied
+    ]
     if len(early) > 2:
         errors.append(
-            f"{len(early)} transfers started before the DEVICE_ADDR apply finished at {applied:.0f} ns:"
-            " slots 2..7 may have used a reset address"
+            f"{len(early)} transfers started before the DEVICE_ADDR apply finished at"
+            f" {applied:.0f} ns: slots 2..7 may have used a reset address"
         )
     for slot in range(bench.num_sensors):
         got = await bench.read_reg(bench.sensor_reg(slot, SENS_DEVICE_ADDR))
         if got != addresses[slot]:
-            errors.append(f"slot {slot}: DEVICE_ADDR reads 0x{got:02X}, written 0x{addresses[slot]:02X}")
+            errors.append(
+                f"slot {slot}: DEVICE_ADDR reads 0x{got:02X}, written 0x{addresses[slot]:02X}"
+            )
     dut._log.info("DEVICE_ADDR of slots 2..7 applied at %.0f ns", applied)
     sources = [sample_source(random.Random(bench.rng.random())) for _ in range(bench.num_sensors)]
-    await bench.stream_until(list(range(bench.num_sensors)), EIGHT_PERIODS, period_ns=EIGHT_PERIOD_NS,
-                             sources=sources)
+    await bench.stream_until(
+        list(range(bench.num_sensors)), EIGHT_PERIODS, period_ns=EIGHT_PERIOD_NS, sources=sources
+    )
     await bench.wait_bus_quiet(limit_cycles=4 * EIGHT_PERIOD_NS // CLK_NS)
     await bench.cycles(200)
     for slot in range(bench.num_sensors):
@@ -384,7 +403,9 @@ def _run(testcase, config=DEFAULT_CONFIG, build="i2c_top_default", wrapper=False
     import simrun
 
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
+    limit = PROCESS_MEMORY_LIMIT
+    if hard != resource.RLIM_INFINITY:
+        limit = min(hard, limit)
     resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
     try:
         simrun.run(
