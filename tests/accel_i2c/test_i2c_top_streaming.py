@@ -31,6 +31,7 @@ from i2c_top_bench import (
     SENS_DEVICE_ADDR,
     SENS_FORMAT,
     SENS_INIT_ENTRY0,
+    SENS_SAMPLES,
     STATE_RUN,
     I2cTopBench,
     build_config,
@@ -171,29 +172,50 @@ async def init_two_sensors(dut):
 # -------------------------------------------------------------------------------------------------
 
 
-@cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_CYCLES * CLK_NS, timeout_unit="ns")
-async def steady_streaming(dut):
-    """Two sensors at 800 Hz for 64 periods from reset on, tready high: every beat equal to
-    the model, none lost."""
-    bench = I2cTopBench(dut, name="steady")
+async def run_steady(bench, phases_ns=None):
+    """Both sensors at 800 Hz for 64 periods from reset on, tready high; then every beat
+    against the model, no loss, the time base and the SAMPLES counters (64 each)."""
     await bench.start()
     sensors = list(range(bench.num_sensors))
     sources = [sample_source(random.Random(bench.rng.random())) for _ in sensors]
-    await bench.stream_until(sensors, STEADY_PERIODS, sources=sources)
+    await bench.stream_until(sensors, STEADY_PERIODS, sources=sources, phases_ns=phases_ns)
     await bench.wait_bus_quiet()
     await bench.cycles(200)
     await check_timebase(bench)
+    errors = check_arrival_phases(bench)
+    for sensor in sensors:
+        samples = await bench.read_reg(bench.sensor_reg(sensor, SENS_SAMPLES))
+        if samples != STEADY_PERIODS:
+            errors.append(
+                f"sensor {sensor}: SAMPLES reads {samples}, {STEADY_PERIODS} reads were granted"
+            )
     expectation = bench.finish()
     bench.check_no_loss(expectation, STEADY_PERIODS)
-    errors = check_arrival_phases(bench)
     assert not errors, "\n".join(errors)
+
+
+@cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_CYCLES * CLK_NS, timeout_unit="ns")
+async def steady_streaming(dut):
+    """Two sensors at 800 Hz for 64 periods, each at its own random phase: every beat equal
+    to the model, none lost."""
+    await run_steady(I2cTopBench(dut, name="steady"))
+
+
+@cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_CYCLES * CLK_NS, timeout_unit="ns")
+async def steady_streaming_together(dut):
+    """Two sensors at 800 Hz for 64 periods with their data-ready in the same cycle every
+    period (the bus's worst sharing: one read waits for the other each time): every beat
+    equal to the model, none lost."""
+    bench = I2cTopBench(dut, name="together")
+    phase = bench.rng.randrange(ODR_CYCLES) * CLK_NS + OFF_EDGE_NS
+    await run_steady(bench, phases_ns=[phase] * bench.num_sensors)
 
 
 # -------------------------------------------------------------------------------------------------
 # 3. Latency
 # -------------------------------------------------------------------------------------------------
 
-LATENCY_ROUNDS = 3
+LATENCY_ROUNDS = 5
 
 
 @cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
@@ -430,6 +452,10 @@ def test_i2c_init_two_sensors():
 
 def test_i2c_steady_streaming():
     _run("steady_streaming")
+
+
+def test_i2c_steady_streaming_together():
+    _run("steady_streaming_together")
 
 
 def test_i2c_latency():
