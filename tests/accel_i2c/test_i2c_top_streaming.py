@@ -32,7 +32,9 @@ from i2c_top_bench import (
     SENS_FORMAT,
     SENS_INIT_ENTRY0,
     SENS_SAMPLES,
+    SENS_STATUS,
     STATE_RUN,
+    STATUS_STATE_MASK,
     I2cTopBench,
     build_config,
     now_ns,
@@ -321,6 +323,54 @@ async def glitch_filter(dut):
     assert not errors, "\n".join(errors)
 
 
+GLITCH_END_ROUNDS = 6
+STATUS_STUCK = 5  # SENSOR STATUS bit (doc/accel_seq.rst section 10)
+
+
+@cocotb.test(timeout_time=300_000 * CLK_NS, timeout_unit="ns")
+async def glitch_at_read_end(dut):
+    """A pulse one cycle shorter than GLITCH_CYCLES just after a read's STOP, on the sensor
+    just read (its INT has fallen with the STOP, section 8) and on the other sensor, starts
+    no transfer and raises no STUCK: the pulse lands inside the stuck-INT window after the
+    response but leaves a low cycle in it."""
+    bench = I2cTopBench(dut, name="glitch_end")
+    await bench.start()
+    await bench.wait_init()
+    await bench.wait_bus_quiet(200)
+    glitch = bench.config["glitch_cycles"] - 1
+    errors = []
+    for round_index in range(GLITCH_END_ROUNDS):
+        reader = round_index % bench.num_sensors
+        other = (reader + 1) % bench.num_sensors
+        target = bench.targets[reader]
+        await bench.fire_together([reader])
+        await bench.wait_for(lambda: target.int_level == 0, f"the read of sensor {reader}",
+                             2 * bench.timing.read_cycles(6), step=1)
+        stop_ns = now_ns()
+        # At least two cycles after the fall was asked for, so that it reaches the pin and
+        # the pin is low at one edge or more before the pulse.
+        await bench.cycles(2 + bench.rng.randrange(4))
+        cocotb.start_soon(bench.int_pulse(reader, glitch))
+        await bench.cycles(bench.rng.randrange(4))
+        cocotb.start_soon(bench.int_pulse(other, glitch))
+        await bench.cycles(2000)
+        late = [
+            transfer
+            for transfer in bench.monitor.transfers
+            if transfer["start_ps"] / 1000 > stop_ns
+        ]
+        if late:
+            errors.append(f"round {round_index}: {len(late)} transfer(s) after the pulses")
+    for sensor in range(bench.num_sensors):
+        status = await bench.read_reg(bench.sensor_reg(sensor, SENS_STATUS))
+        if status >> STATUS_STUCK & 1:
+            errors.append(f"sensor {sensor}: STATUS.STUCK set (0x{status:08X})")
+        if status & STATUS_STATE_MASK != STATE_RUN:
+            errors.append(f"sensor {sensor}: STATE {status & STATUS_STATE_MASK}, not RUN")
+    bench.finish()
+    assert not errors, "\n".join(errors)
+
+
 # -------------------------------------------------------------------------------------------------
 # 5. NUM_SENSORS 1 and 8 (wrapper top)
 # -------------------------------------------------------------------------------------------------
@@ -464,6 +514,10 @@ def test_i2c_latency():
 
 def test_i2c_glitch_filter():
     _run("glitch_filter")
+
+
+def test_i2c_glitch_at_read_end():
+    _run("glitch_at_read_end")
 
 
 @pytest.mark.xfail(
