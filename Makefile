@@ -37,8 +37,8 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-temp3w \
-  lint-temp3w-tb coverage-lint
+lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-i2c-top-tb \
+  lint-temp3w lint-temp3w-tb coverage-lint
 
 lint-verilator:
 	@$(call need,verilator)
@@ -302,6 +302,27 @@ lint-i2c-tb:
 	  verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags; \
 	  echo "slang -Werror $$files $$wrapper --top $$top $$gflags"; \
 	  slang -Werror $$files $$wrapper --top $$top $$gflags; \
+	done
+
+# ---- I2C sequencer test top (tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv): Verilator and slang lint ----
+# One build per configuration the top-level tests build through the wrapper
+# (tests/accel_i2c/test_i2c_top_streaming.py: NUM_SENSORS 1, and 8 with the 400 Hz watchdog).
+I2C_TOP_TB_COMMON := GLITCH_CYCLES=8,FIFO_DEPTH=16,SCL_LOW_CYCLES=75,SCL_HIGH_CYCLES=50,STRETCH_LIMIT=50000
+I2C_TOP_TB_BUILDS := NUM_SENSORS=1,WATCHDOG_CYCLES=125000,$(I2C_TOP_TB_COMMON) \
+  NUM_SENSORS=8,WATCHDOG_CYCLES=250000,$(I2C_TOP_TB_COMMON)
+
+.PHONY: lint-i2c-top-tb
+
+lint-i2c-top-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@wrapper=tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv; \
+	for params in $(I2C_TOP_TB_BUILDS); do \
+	  gflags=$$(echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall -F $(I2C_FILELIST) $$wrapper --top-module tb_accel_i2c_cfg $$gflags"; \
+	  verilator --lint-only -Wall -F $(I2C_FILELIST) $$wrapper --top-module tb_accel_i2c_cfg $$gflags; \
+	  echo "slang -Werror -F $(I2C_FILELIST) $$wrapper --top tb_accel_i2c_cfg $$gflags"; \
+	  slang -Werror -F $(I2C_FILELIST) $$wrapper --top tb_accel_i2c_cfg $$gflags; \
 	done
 
 # ---- Register block in the I2C map (ivory_csr with I2C_REGS): Verilator and slang lint of its
