@@ -37,8 +37,8 @@ need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH"
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-temp3w \
-  lint-temp3w-tb coverage-lint
+lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-i2c-top-tb \
+  lint-temp3w lint-temp3w-tb coverage-lint
 
 lint-verilator:
 	@$(call need,verilator)
@@ -123,27 +123,6 @@ pnr:
 clean:
 	rm -rf $(BUILD) .pytest_cache results.xml
 	find tests -name __pycache__ -type d -prune -exec rm -rf {} +
-
-# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list.
-I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
-I2C_TOP      := ivory_i2c_engine
-
-.PHONY: lint-i2c elab-i2c
-
-lint-i2c:
-	@$(call need,verilator)
-	@$(call need,slang)
-	verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $(I2C_TOP)
-	slang -Werror -F $(I2C_FILELIST) --top $(I2C_TOP)
-
-elab-i2c:
-	@$(call need,yosys)
-	@mkdir -p $(BUILD)/elab
-	@log=$(BUILD)/elab/$(I2C_TOP).log; \
-	echo "elab: $(I2C_TOP) (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
-	TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$(I2C_TOP) ELAB_EXTRA="" \
-	  ELAB_RTLIL=$(BUILD)/elab/$(I2C_TOP).il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
-	  || { tail -n 40 $$log; exit 1; }
 
 # DS1626 thermometer controller ivory_temp3w: Verilator and slang lint, Yosys elaboration.
 TEMP3W_FILELIST := rtl/temp3w/temp3w.f
@@ -275,11 +254,40 @@ mutants:
 	@$(call need,verilator)
 	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
+# I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list, for the
+# block's top and for the bit engine on its own (the engine's unit tests build it alone).
+I2C_FILELIST := rtl/accel_i2c/accel_i2c.f
+I2C_TOP      := ivory_accel_i2c_seq
+I2C_TOPS     := $(I2C_TOP) ivory_i2c_engine
+
+.PHONY: lint-i2c elab-i2c
+
+lint-i2c:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@for top in $(I2C_TOPS); do \
+	  echo "verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $$top"; \
+	  verilator --lint-only -Wall -F $(I2C_FILELIST) --top-module $$top; \
+	  echo "slang -Werror -F $(I2C_FILELIST) --top $$top"; \
+	  slang -Werror -F $(I2C_FILELIST) --top $$top; \
+	done
+
+elab-i2c:
+	@$(call need,yosys)
+	@mkdir -p $(BUILD)/elab
+	@for top in $(I2C_TOPS); do \
+	  log=$(BUILD)/elab/$$top.log; \
+	  echo "elab: $$top (yosys -c flow/accel_seq/elab.tcl, log in $$log)"; \
+	  TMPDIR=/tmp ELAB_FILELIST=$(I2C_FILELIST) ELAB_TOP=$$top ELAB_EXTRA="" \
+	    ELAB_RTLIL=$(BUILD)/elab/$$top.il yosys -q -l $$log -c flow/accel_seq/elab.tcl \
+	    || { tail -n 40 $$log; exit 1; }; \
+	done
+
 # ---- I2C bit engine test tops (tests/accel_i2c/wrappers/): Verilator and slang lint ----
 # Each build is top:PARAM=VALUE,... (top: alone for its defaults), as the tests build them.
 I2C_TB_FILELIST := rtl/accel_i2c/accel_i2c.f
 I2C_TB_BUILDS := tb_i2c_engine: \
-  tb_i2c_engine:SCL_LOW_CYCLES=100,SCL_HIGH_CYCLES=40,STRETCH_LIMIT=2000 tb_i2c_pins:
+  tb_i2c_engine:SCL_LOW_CYCLES=100,SCL_HIGH_CYCLES=45,STRETCH_LIMIT=2000 tb_i2c_pins:
 
 .PHONY: lint-i2c-tb
 
@@ -294,6 +302,27 @@ lint-i2c-tb:
 	  verilator --lint-only -Wall $$files $$wrapper --top-module $$top $$gflags; \
 	  echo "slang -Werror $$files $$wrapper --top $$top $$gflags"; \
 	  slang -Werror $$files $$wrapper --top $$top $$gflags; \
+	done
+
+# ---- I2C sequencer test top (tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv): Verilator and slang lint ----
+# One build per configuration the top-level tests build through the wrapper
+# (tests/accel_i2c/test_i2c_top_streaming.py: NUM_SENSORS 1, and 8 with the 400 Hz watchdog).
+I2C_TOP_TB_COMMON := GLITCH_CYCLES=8,FIFO_DEPTH=16,SCL_LOW_CYCLES=75,SCL_HIGH_CYCLES=50,STRETCH_LIMIT=50000
+I2C_TOP_TB_BUILDS := NUM_SENSORS=1,WATCHDOG_CYCLES=125000,$(I2C_TOP_TB_COMMON) \
+  NUM_SENSORS=8,WATCHDOG_CYCLES=250000,$(I2C_TOP_TB_COMMON)
+
+.PHONY: lint-i2c-top-tb
+
+lint-i2c-top-tb:
+	@$(call need,verilator)
+	@$(call need,slang)
+	@wrapper=tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv; \
+	for params in $(I2C_TOP_TB_BUILDS); do \
+	  gflags=$$(echo "$$params" | tr ',' '\n' | sed 's/^/-G/' | tr '\n' ' '); \
+	  echo "verilator --lint-only -Wall -F $(I2C_FILELIST) $$wrapper --top-module tb_accel_i2c_cfg $$gflags"; \
+	  verilator --lint-only -Wall -F $(I2C_FILELIST) $$wrapper --top-module tb_accel_i2c_cfg $$gflags; \
+	  echo "slang -Werror -F $(I2C_FILELIST) $$wrapper --top tb_accel_i2c_cfg $$gflags"; \
+	  slang -Werror -F $(I2C_FILELIST) $$wrapper --top tb_accel_i2c_cfg $$gflags; \
 	done
 
 # ---- Register block in the I2C map (ivory_csr with I2C_REGS): Verilator and slang lint of its

@@ -32,12 +32,13 @@ package ivory_accel_i2c_pkg;
       stretch_limit: 50000
   };
 
-  // Legal ranges. The SCL limits are the Fast-mode minimums at 50 MHz: t_LOW 1.3 us, t_HIGH
-  // 0.6 us, a period of at least 2.5 us (400 kHz); the upper limit on the low phase keeps the
-  // data hold time, a quarter of it, at or under 0.9 us.
-  localparam int unsigned MinSclLowCycles = 65;
-  localparam int unsigned MaxSclLowCycles = 183;
-  localparam int unsigned MinSclHighCycles = 30;
+  // Legal ranges, at 50 MHz, with margin for the line transitions (doc/accel_i2c.rst, section
+  // 4.6): t_LOW 1.3 us with 200 ns for the master's own SCL fall; t_HD;STA and t_HIGH 0.6 us with
+  // a 300 ns transition; t_VD;DAT 0.9 us with the data change Q + 2 cycles after the SCL fall
+  // and a 300 ns transition; a period of at least 2.5 us (400 kHz).
+  localparam int unsigned MinSclLowCycles = 75;
+  localparam int unsigned MaxSclLowCycles = 115;
+  localparam int unsigned MinSclHighCycles = 45;
   localparam int unsigned MinSclPeriodCycles = 125;
   localparam int unsigned MinStretchLimit = 16;
 
@@ -94,6 +95,12 @@ package ivory_accel_i2c_pkg;
   // ---------------------------------------------------------------------------------------------
   // Types passed to the reused units in place of the SPI block's
   // ---------------------------------------------------------------------------------------------
+
+  // What a sensor controller receives with done: the engine response's error and read bytes.
+  typedef struct packed {
+    i2c_err_e                      err;
+    logic [MaxBurstBytes-1:0][7:0] rdata;
+  } i2c_done_t;
 
   // One sensor's configuration as the register block holds it: the SPI block's fields and the
   // device address.
@@ -185,6 +192,35 @@ package ivory_accel_i2c_pkg;
     value.watchdog_cycles = cfg.watchdog_cycles;
     value.fifo_depth = cfg.fifo_depth;
     return value;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // CONFIG register fields of the I2C block (doc/accel_i2c.rst, section 6): [23:16], SCLK_DIV in
+  // the SPI block, is zero.
+  localparam int unsigned ConfigNumSensorsLsbI2c = 0;
+  localparam int unsigned ConfigNumSensorsWI2c = 4;
+  localparam int unsigned ConfigFifoDepthLsbI2c = 8;
+  localparam int unsigned ConfigGlitchLsbI2c = 24;
+  localparam int unsigned ConfigFieldWI2c = 8;
+
+  // Read-only words of the register block, from the configuration. CONFIG and I2C_TIMING show
+  // the low bits of each value; the bus timing and STRETCH_LIMIT are not part of CONFIG.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [AxilDataW-1:0] config_value_i2c(input i2c_cfg_t cfg);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    word[ConfigNumSensorsLsbI2c+:ConfigNumSensorsWI2c] = cfg.num_sensors[ConfigNumSensorsWI2c-1:0];
+    word[ConfigFifoDepthLsbI2c+:ConfigFieldWI2c] = cfg.fifo_depth[ConfigFieldWI2c-1:0];
+    word[ConfigGlitchLsbI2c+:ConfigFieldWI2c] = cfg.glitch_cycles[ConfigFieldWI2c-1:0];
+    return word;
+  endfunction
+
+  function automatic logic [AxilDataW-1:0] i2c_timing_value(input i2c_cfg_t cfg);
+    logic [AxilDataW-1:0] word;
+    word = '0;
+    word[TimingSclLowLsb+:ConfigFieldWI2c] = cfg.scl_low_cycles[ConfigFieldWI2c-1:0];
+    word[TimingSclHighLsb+:ConfigFieldWI2c] = cfg.scl_high_cycles[ConfigFieldWI2c-1:0];
+    return word;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
