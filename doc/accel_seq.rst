@@ -667,7 +667,7 @@ property never hit or never built, and on a run without a coverage file. Code in
 configuration builds has no coverage points at all and so does not show in the figures.
 
 Measured by ``make coverage COV_PYTEST_ARGS="-n 4"`` (53 tests, 47 simulation runs merged,
-447 s):
+430 s):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
@@ -676,21 +676,24 @@ unit                                   lines            branches
 ``ivory_frame_builder``                26/26 100.0 %    4/4 100.0 %
 ``ivory_int_qualifier``                23/23 100.0 %    8/8 100.0 %
 ``ivory_scheduler``                    75/75 100.0 %    20/20 100.0 %
-``ivory_sensor_ctrl``                  244/244 100.0 %  70/71 98.6 %
+``ivory_sensor_ctrl``                  244/260 93.8 %   66/69 95.7 %
 ``ivory_spi3w_engine``                 87/94 92.6 %     34/35 97.1 %
 ``ivory_stream_fifo``                  85/85 100.0 %    22/22 100.0 %
 ``ivory_timebase``                     7/7 100.0 %      2/2 100.0 %
 ``ivory_ram_1r1w`` (common)            6/6 100.0 %      4/4 100.0 %
 ``ivory_reset_sync`` (common)          1/1 100.0 %      2/2 100.0 %
 ``ivory_sync_cell`` (common)           7/7 100.0 %      2/2 100.0 %
-total                                  842/849 99.2 %   278/280 99.3 %
+total                                  842/865 97.3 %   274/278 98.6 %
 =====================================  ===============  ===============
 
 The package and ``ivory_accel_seq`` (wiring only) have no points. Every cover property was
-hit: the 36 of the checkers (test plan above) and the 73 of the RTL's assertion sections.
-Not hit: the engine's default state arm (seven lines, one case item), which only an upset
-state register reaches and which stays counted; and the controller's POLL_PERIOD = 0 arm
-(``?:``), which section 10 does not define and no test writes.
+hit: the 36 of the checkers (test plan above) and the 73 of the RTL's assertion sections
+(the controller's and the register block's I2C-only checks are left out, exclusions.txt).
+Not hit, and counted: the engine's default state arm (seven lines, one case item), which
+only an upset state register reaches; the controller's POLL_PERIOD = 0 arm (``?:``), which
+section 10 does not define and no test writes; and the controller's branches for I2C
+response errors (14 lines, two branch arms) with the SPI build's ``done_error`` function,
+which no SPI build runs (parameter ``I2C`` is 0 in all of them).
 
 14.1 Formal properties
 ----------------------
@@ -821,11 +824,11 @@ no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
      - default (N = 4)
 
 ``make formal`` also fails a proof whose prepared model holds no assertion, and prints the
-number each proof checked. Measured by ``make formal FORMAL_JOBS=3``: seven proofs (the six
-above and ``formal_csr_i2c``, the register block's I2C map, specified with the I2C
-accelerometer sequencer), all PASS in prove mode, in 26 s; the longest are ``formal_csr``
-(pdr, 15 assertions, 25 s) and ``formal_stream_fifo`` (k-induction depth 4, 19 assertions,
-22 s).
+number each proof checked. Measured by ``make formal FORMAL_JOBS=3``: eight proofs (the six
+above, and ``formal_csr_i2c`` and ``formal_sensor_ctrl_i2c``, the register block's I2C map
+and the controller's I2C build, specified with the I2C accelerometer sequencer), all PASS in
+prove mode, in 29 s; the longest are ``formal_csr`` (pdr, 15 assertions, 26 s) and
+``formal_stream_fifo`` (k-induction depth 4, 19 assertions, 23 s).
 
 14.3 Mutation testing
 ---------------------
@@ -868,8 +871,8 @@ ran other builds (load average 15 to 30), on the same RTL:
 ========================================  ==========  ============================================
 target                                    wall time   notes
 ========================================  ==========  ============================================
-``make formal FORMAL_JOBS=3``             26 s        seven proofs, three at a time
-``make coverage COV_PYTEST_ARGS="-n 4"``  447 s       lint of the cover checkers, 53 tests, report
+``make formal FORMAL_JOBS=3``             29 s        eight proofs, three at a time
+``make coverage COV_PYTEST_ARGS="-n 4"``  430 s       lint of the cover checkers, 53 tests, report
 ``make mutants MUTANT_JOBS=4``            318 s       nine baseline runs, 29 simulations, one eqy
 ========================================  ==========  ============================================
 
