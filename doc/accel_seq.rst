@@ -856,8 +856,8 @@ fails unless the proof passes. The target fails on any row that is neither kille
 equivalent nor waived (at most two, each with its reason in the table).
 
 Measured by ``make mutants MUTANT_JOBS=4`` on a shared 8-core machine (load average about
-19): 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write that
-every POLL_PERIOD write overwrites, proved equivalent by eqy in 114 s; none waived; 318 s in
+17): 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write that
+every POLL_PERIOD write overwrites, proved equivalent by eqy in 158 s; none waived; 369 s in
 all, the baseline runs of the nine tests used included. As a check that the eqy set-up can
 fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
 minute. A run with eight jobs on an idle machine has not been measured.
@@ -873,7 +873,7 @@ target                                    wall time   notes
 ========================================  ==========  ============================================
 ``make formal FORMAL_JOBS=3``             29 s        eight proofs, three at a time
 ``make coverage COV_PYTEST_ARGS="-n 4"``  430 s       lint of the cover checkers, 53 tests, report
-``make mutants MUTANT_JOBS=4``            318 s       nine baseline runs, 29 simulations, one eqy
+``make mutants MUTANT_JOBS=4``            369 s       nine baseline runs, 29 simulations, one eqy
 ========================================  ==========  ============================================
 
 The Verilator builds take most of the coverage and mutant time (each mutant is a fresh build
