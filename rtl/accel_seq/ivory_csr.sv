@@ -860,8 +860,14 @@ module ivory_csr
         // A write of one clears the sticky bit; an event in the same cycle sets it again.
         nack_d[s] = (nack_q[s] && !(status_clear[s] && write_set_bits[StatusNackI2c]))
             || nack_event[s];
-        status_word_i2c[s] = AxilDataW'(nack_q[s]) << StatusNackI2c;
       end
+    end
+
+    // A generate loop for the same reason as gen_shadow_words: with one sensor, --public-flat-rw
+    // and --x-assign unique, Verilator 5.052 faults on a procedural loop that writes word s of a
+    // [0:0] array of words from bit s of a one-bit vector.
+    for (genvar s = 0; s < NumSensors; s++) begin : gen_status_words_i2c
+      assign status_word_i2c[s] = AxilDataW'(nack_q[s]) << StatusNackI2c;
     end
 
     assign bus_stuck_d = (bus_stuck_q && !(bus_status_write && write_set_bits[BusStatusStuckI2c]))

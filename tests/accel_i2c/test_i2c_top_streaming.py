@@ -14,7 +14,6 @@ import resource
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.triggers import RisingEdge
 
 import model
@@ -520,14 +519,6 @@ def test_i2c_glitch_at_read_end():
     _run("glitch_at_read_end")
 
 
-@pytest.mark.xfail(
-    strict=True,
-    reason="the NUM_SENSORS = 1 build does not finish: Verilator 5.052 stops with an internal fault"
-    " (its memory grows to the address-space cap) on the block at NUM_SENSORS = 1 with the"
-    " project's --assert --x-assign unique and cocotb's --vpi --public-flat-rw; the register block"
-    " in the I2C map alone (tb_i2c_csr, NUM_SENSORS=1) does the same, NUM_SENSORS = 2 builds, and"
-    " so does NUM_SENSORS = 1 with -fno-expand (Verilator's expand step is where it grows)",
-)
 def test_i2c_one_sensor():
     _run("one_sensor_streaming", N1_CONFIG, "i2c_top_n1", wrapper=True)
 
