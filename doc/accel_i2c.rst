@@ -16,12 +16,13 @@ ivory-accel: I2C accelerometer sequencer
 
 The SPI sequencer ``ivory_accel_seq`` (doc/accel_seq.rst) on one I2C bus. Up to eight
 ADXL345-class sensors share SCL and SDA; each has its own INT (data-ready) line and a
-7-bit device address held per sensor slot. After reset the block writes each sensor's
-init table and reads every value back, then reads six bytes from DATAX0 (0x32) in one
-auto-incrementing burst on every qualified data-ready, and streams one time-stamped
-128-bit AXI4-Stream beat per sample, bit-identical to the SPI sequencer's. An AXI4-Lite
-slave holds shadow copies of the configuration, applied only between transfers, and
-reports status, counters and an interrupt.
+7-bit device address held per sensor slot. After reset the block writes each enabled
+sensor's init table (slots 0 and 1 start enabled, section 6) and reads every value back,
+then reads six bytes from DATAX0 (0x32) in one auto-incrementing burst on every qualified
+data-ready, and streams one time-stamped 128-bit AXI4-Stream beat per sample,
+bit-identical to the SPI sequencer's. An AXI4-Lite slave holds shadow copies of the
+configuration, applied only between transfers, and reports status, counters and an
+interrupt.
 
 The units are the SPI sequencer's, generalised where I2C needs more (section 11). New
 are the I2C bit engine ``ivory_i2c_engine`` and the top.
@@ -466,6 +467,9 @@ WATCHDOG         from CFG        WATCHDOG_CYCLES (125,000)
 INIT_ENTRY0..3   I2C table       section 7
 POLL_PERIOD      62,500          800 Hz, the I2C data rate (the SPI block's 15,625 would load the
                                  bus more than it can carry)
+ENABLE (0x040)   0x03 (N >= 2),  slots 0 and 1 only (the SPI block: N ones). Slots 2 .. 7 reset
+                 0x01 (N = 1)    to the DEVICE_ADDR of slots 0 and 1 and start disabled, so no
+                                 two slots address one part after reset
 ===============  ==============  ==================================================================
 
 Added global registers:
@@ -501,8 +505,18 @@ offset  name             access  reset         fields
 DEVICE_ADDR is a shadow like the init table: it takes effect at the next apply, and a
 sensor whose DEVICE_ADDR was written since the last apply restarts init from entry 0 with
 a fresh attempt count, as one whose table was written. Only two ADXL345 fit one bus (the
-data sheet offers two addresses); slots 2 .. 7 reset to the same two addresses and need
-distinct DEVICE_ADDR values (other ADXL345-class parts) before they are enabled.
+data sheet offers two addresses); slots 2 .. 7 reset to the same two addresses, and
+therefore disabled. Software brings one up by writing its distinct DEVICE_ADDR (another
+ADXL345-class part), setting its ENABLE bit and writing APPLY; the apply starts its init
+at entry 0, as for any sensor that the apply switches on.
+
+::
+
+    after reset        ENABLE = 0x03: slots 0 (0x53) and 1 (0x1D) run init
+    software           DEVICE_ADDR of slot s (s >= 2) := its part's address
+                       ENABLE[s] := 1
+                       APPLY := 1
+    at apply_ack       slot s takes its DEVICE_ADDR and starts init at entry 0
 
 Details of the additions:
 
@@ -525,13 +539,15 @@ Details of the additions:
 In the RTL the additions sit in ``ivory_csr`` behind parameter ``I2C_REGS`` (default off:
 the SPI map exactly). The I2C top sets ``I2C_REGS`` = 1, ``event_t`` =
 ``i2c_sensor_event_t``, ``ID_VALUE`` = ``IdValueI2c``, ``POLL_PERIOD_RESET`` =
-``PollPeriodDefaultI2c``, ``INIT_TABLE_RESET`` = ``default_init_table_i2c()``, and the
-read-only words ``CONFIG_VALUE``, ``I2C_TIMING_VALUE``, ``STRETCH_LIMIT_VALUE`` as the
-tables above; it connects ``dev_addr_o`` (active DEVICE_ADDR per sensor), ``bus_clear_i``
-(the engine's ``bus_clear_o``), ``bus_stuck_i`` (a pulse per response with ``err``
-BUS_STUCK) and ``scl_level_i``, ``sda_level_i``. ``sensor_cfg_o`` keeps the SPI type
-``sensor_cfg_t``. Proof of the I2C map's decode: ``tests/accel_seq/formal/formal_csr_i2c.sby``
-(``make formal``).
+``PollPeriodDefaultI2c``, ``INIT_TABLE_RESET`` = ``default_init_table_i2c()``,
+``ENABLE_RESET`` = ``default_enable_i2c()`` (bit s the reset ENABLE of slot s; default all
+ones, the SPI block's reset), and the read-only words ``CONFIG_VALUE``,
+``I2C_TIMING_VALUE``, ``STRETCH_LIMIT_VALUE`` as the tables above; it connects
+``dev_addr_o`` (active DEVICE_ADDR per sensor), ``bus_clear_i`` (the engine's
+``bus_clear_o``), ``bus_stuck_i`` (a pulse per response with ``err`` BUS_STUCK) and
+``scl_level_i``, ``sda_level_i``. ``sensor_cfg_o`` keeps the SPI type ``sensor_cfg_t``.
+Proof of the I2C map's decode: ``tests/accel_seq/formal/formal_csr_i2c.sby`` (``make
+formal``).
 
 7. Default init table
 =====================
@@ -664,13 +680,13 @@ unit                     reuse               what changes
                                              ``sensor_event_t``, no such field)
 ``ivory_scheduler``      as is               SPI request and response types; the top adapts
                                              them to the engine (below)
-``ivory_csr``            generalised         parameters for ID, CONFIG word, POLL_PERIOD and
-                                             init-table reset values; behind one parameter
-                                             (default off): DEVICE_ADDR shadow and active
-                                             copies (output ``dev_addr_o[N]``), NACK_COUNT,
-                                             STATUS.NACK, the global bus registers and IRQ
-                                             bits 6 .. 8; inputs ``bus_clear_i``,
-                                             ``bus_stuck_i``, bus levels
+``ivory_csr``            generalised         parameters for ID, CONFIG word, POLL_PERIOD,
+                                             ENABLE and init-table reset values; behind one
+                                             parameter (default off): DEVICE_ADDR shadow
+                                             and active copies (output ``dev_addr_o[N]``),
+                                             NACK_COUNT, STATUS.NACK, the global bus
+                                             registers and IRQ bits 6 .. 8; inputs
+                                             ``bus_clear_i``, ``bus_stuck_i``, bus levels
 ``ivory_spi3w_engine``   not used            --
 ``ivory_i2c_engine``     new                 section 4
 ``ivory_accel_i2c_seq``  new                 top: flat ports, reset synchronizer, instances,

@@ -180,6 +180,21 @@ package ivory_accel_i2c_pkg;
     return (slot % 2 == 0) ? AdxlAddrAltLow : AdxlAddrAltHigh;
   endfunction
 
+  // Device addresses an ADXL345 offers (ALT ADDRESS low or high): the slots whose reset
+  // DEVICE_ADDR is unique on the bus.
+  localparam int unsigned AdxlAddrCount = 2;
+
+  // Reset ENABLE, bit s for slot s: slots 0 and 1 only. Slots 2..7 reset to the addresses of
+  // slots 0 and 1 and start disabled, so they reach no part before software sets their
+  // DEVICE_ADDR and enables them (doc/accel_i2c.rst, section 6).
+  function automatic logic [MaxSensors-1:0] default_enable_i2c();
+    logic [MaxSensors-1:0] value;
+    for (int slot = 0; slot < MaxSensors; slot++) begin
+      value[slot] = (slot < AdxlAddrCount);
+    end
+    return value;
+  endfunction
+
   // The SPI configuration struct the reused units take, derived from the I2C one. The sensor
   // controller uses sclk_div only for its stuck-INT window. The bus timing fields belong to the
   // I2C engine alone, so this function reads only part of its argument.

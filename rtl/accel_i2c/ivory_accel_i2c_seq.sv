@@ -364,6 +364,7 @@ module ivory_accel_i2c_seq
       .ID_VALUE           (IdValueI2c),
       .POLL_PERIOD_RESET  (PollPeriodDefaultI2c),
       .INIT_TABLE_RESET   (default_init_table_i2c()),
+      .ENABLE_RESET       (default_enable_i2c()),
       .CONFIG_VALUE       (config_value_i2c(CFG)),
       .I2C_TIMING_VALUE   (i2c_timing_value(CFG)),
       .STRETCH_LIMIT_VALUE(AxilDataW'(CFG.stretch_limit))

@@ -28,6 +28,9 @@ module ivory_csr
     parameter int unsigned POLL_PERIOD_RESET = PollPeriodDefault,
     // Reset value of every sensor's init table, shadow and active.
     parameter init_entry_t [InitEntries-1:0] INIT_TABLE_RESET = default_init_table(),
+    // Reset value of sensor s's ENABLE bit, shadow and active, in bit s (bits at or above
+    // CFG.num_sensors unused). Default: every sensor enabled, the SPI block's reset.
+    parameter logic [MaxSensors-1:0] ENABLE_RESET = '1,
     parameter logic [AxilDataW-1:0] CONFIG_VALUE =
         (AxilDataW'(CFG.num_sensors[ConfigNumSensorsW-1:0]) << ConfigNumSensorsLsb)
         | (AxilDataW'(CFG.fifo_depth[ConfigFieldW-1:0]) << ConfigFifoDepthLsb)
@@ -85,18 +88,20 @@ module ivory_csr
   localparam int unsigned FifoLevelLsb = 0;
   localparam int unsigned FifoHighWaterLsb = 8;
 
-  // Reset value of one sensor's configuration, shadow and active alike.
-  function automatic cfg_t reset_sensor_cfg();
-    cfg_t value;
+  // Reset value of every sensor's configuration, shadow and active alike.
+  function automatic cfg_t [NumSensors-1:0] reset_sensor_cfgs();
+    cfg_t [NumSensors-1:0] value;
     value = '0;
-    value.enable = 1'b1;
-    value.force_poll = 1'b0;
-    value.poll_period = PollPeriodW'(POLL_PERIOD_RESET);
-    value.init_table = INIT_TABLE_RESET;
+    for (int s = 0; s < NumSensors; s++) begin
+      value[s].enable = ENABLE_RESET[s];
+      value[s].force_poll = 1'b0;
+      value[s].poll_period = PollPeriodW'(POLL_PERIOD_RESET);
+      value[s].init_table = INIT_TABLE_RESET;
+    end
     return value;
   endfunction
 
-  localparam cfg_t ResetSensorCfg = reset_sensor_cfg();
+  localparam cfg_t [NumSensors-1:0] ResetSensorCfgs = reset_sensor_cfgs();
 
   localparam logic [AxilDataW-1:0] WatchdogWord = AxilDataW'(CFG.watchdog_cycles);
 
@@ -443,9 +448,7 @@ module ivory_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < NumSensors; s++) begin
-        shadow_cfg_q[s] <= ResetSensorCfg;
-      end
+      shadow_cfg_q <= ResetSensorCfgs;
       table_written_q <= '0;
     end else begin
       for (int s = 0; s < NumSensors; s++) begin
@@ -498,11 +501,9 @@ module ivory_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < NumSensors; s++) begin
-        active_cfg_q[s] <= ResetSensorCfg;
-      end
+      active_cfg_q <= ResetSensorCfgs;
       apply_req_q <= 1'b0;
-      restart_q   <= '0;
+      restart_q <= '0;
     end else begin
       if (apply_ack_i) begin
         active_cfg_q <= shadow_cfg_q;

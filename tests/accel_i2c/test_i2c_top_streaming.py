@@ -26,6 +26,7 @@ from i2c_top_bench import (
     ODR_CYCLES,
     ODR_PERIOD_NS,
     OFF_EDGE_NS,
+    REG_ENABLE,
     REG_ID,
     SENS_DEVICE_ADDR,
     SENS_FORMAT,
@@ -55,6 +56,9 @@ EIGHT_PERIOD_NS = 2 * ODR_PERIOD_NS
 EIGHT_WATCHDOG_CYCLES = 250_000
 # ADXL345-class parts for slots 2..7 (section 6): distinct, none a reserved 7-bit address.
 EIGHT_EXTRA_ADDRESSES = (0x18, 0x19, 0x2A, 0x2B, 0x3C, 0x4E)
+# Section 6: only slots 0 and 1 (the two ADXL345 addresses) are enabled at reset.
+RESET_ENABLED_SLOTS = 2
+STATE_DISABLED = 0  # STATUS.STATE encoding, doc/accel_seq.rst section 10
 
 
 def sample_source(rng):
@@ -402,23 +406,33 @@ EIGHT_TEST_CYCLES = 9 * 40_000 + (EIGHT_PERIODS + 3) * 2 * ODR_CYCLES  # 8 inits
 @cocotb.test(timeout_time=EIGHT_TEST_CYCLES * CLK_NS, timeout_unit="ns")
 async def eight_sensors(dut):
     """NUM_SENSORS = 8: two ADXL345 (0x53, 0x1D) and six ADXL345-class parts at other addresses.
-    Slots 2..7 reset to the two ADXL345 addresses (section 6), so right after reset their
-    DEVICE_ADDR registers are written and applied, before the scheduler reaches them (round-
-    robin from slot 0). Then every slot's init, and three 400 Hz periods on all eight."""
+    Slots 2..7 reset to the two ADXL345 addresses and disabled (section 6): right after reset
+    ENABLE reads 0x03 and slots 2..7 read DISABLED; then their DEVICE_ADDR registers are
+    written, all eight slots enabled and applied. Then every slot's init, and three 400 Hz
+    periods on all eight."""
     addresses = [0x53, 0x1D, *EIGHT_EXTRA_ADDRESSES]
     bench = I2cTopBench(dut, name="n8", addresses=addresses)
     await bench.start()
     await bench.cycles(3)
-    # The first grant goes to slot 0, the second to slot 1: the apply lands before slot 2's.
-    applied = await bench.set_device_addresses(range(2, bench.num_sensors))
     errors = []
+    reset_enable = await bench.read_reg(REG_ENABLE)
+    if reset_enable != (1 << RESET_ENABLED_SLOTS) - 1:
+        errors.append(f"ENABLE reads 0x{reset_enable:02X} after reset, not 0x03 (section 6)")
+    for slot in range(RESET_ENABLED_SLOTS, bench.num_sensors):
+        state = await bench.sensor_state(slot)
+        if state != STATE_DISABLED:
+            errors.append(f"slot {slot}: STATE {state} after reset, not DISABLED")
+    for slot in range(RESET_ENABLED_SLOTS, bench.num_sensors):
+        await bench.write_reg(bench.sensor_reg(slot, SENS_DEVICE_ADDR), addresses[slot])
+    await bench.write_reg(REG_ENABLE, (1 << bench.num_sensors) - 1)
+    applied = await bench.apply()
     early = [
         transfer for transfer in bench.monitor.transfers if transfer["start_ps"] / 1000 < applied
     ]
     if len(early) > 2:
         errors.append(
-            f"{len(early)} transfers started before the DEVICE_ADDR apply finished at"
-            f" {applied:.0f} ns: slots 2..7 may have used a reset address"
+            f"{len(early)} transfers started before the DEVICE_ADDR and ENABLE apply finished"
+            f" at {applied:.0f} ns: slots 2..7 may have used a reset address"
         )
     for slot in range(bench.num_sensors):
         got = await bench.read_reg(bench.sensor_reg(slot, SENS_DEVICE_ADDR))

@@ -144,6 +144,7 @@ module tb_i2c_csr
       .ID_VALUE           (IdValueI2c),
       .POLL_PERIOD_RESET  (PollPeriodDefaultI2c),
       .INIT_TABLE_RESET   (default_init_table_i2c()),
+      .ENABLE_RESET       (default_enable_i2c()),
       .CONFIG_VALUE       (ConfigWordI2c),
       .I2C_TIMING_VALUE   (TimingWordI2c),
       .STRETCH_LIMIT_VALUE(AxilDataW'(Cfg.stretch_limit))
