@@ -667,12 +667,12 @@ property never hit or never built, and on a run without a coverage file. Code in
 configuration builds has no coverage points at all and so does not show in the figures.
 
 Measured by ``make coverage COV_PYTEST_ARGS="-n 4"`` (53 tests, 47 simulation runs merged,
-430 s):
+347 s):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
 =====================================  ===============  ===============
-``ivory_csr``                          281/281 100.0 %  110/110 100.0 %
+``ivory_csr``                          279/279 100.0 %  110/110 100.0 %
 ``ivory_frame_builder``                26/26 100.0 %    4/4 100.0 %
 ``ivory_int_qualifier``                23/23 100.0 %    8/8 100.0 %
 ``ivory_scheduler``                    75/75 100.0 %    20/20 100.0 %
@@ -683,7 +683,7 @@ unit                                   lines            branches
 ``ivory_ram_1r1w`` (common)            6/6 100.0 %      4/4 100.0 %
 ``ivory_reset_sync`` (common)          1/1 100.0 %      2/2 100.0 %
 ``ivory_sync_cell`` (common)           7/7 100.0 %      2/2 100.0 %
-total                                  842/865 97.3 %   274/278 98.6 %
+total                                  840/863 97.3 %   274/278 98.6 %
 =====================================  ===============  ===============
 
 The package and ``ivory_accel_seq`` (wiring only) have no points. Every cover property was
@@ -827,8 +827,8 @@ no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
 number each proof checked. Measured by ``make formal FORMAL_JOBS=3``: eight proofs (the six
 above, and ``formal_csr_i2c`` and ``formal_sensor_ctrl_i2c``, the register block's I2C map
 and the controller's I2C build, specified with the I2C accelerometer sequencer), all PASS in
-prove mode, in 29 s; the longest are ``formal_csr`` (pdr, 15 assertions, 26 s) and
-``formal_stream_fifo`` (k-induction depth 4, 19 assertions, 23 s).
+prove mode, in 28 s; the longest are ``formal_csr`` (pdr, 15 assertions, 24 s) and
+``formal_stream_fifo`` (k-induction depth 4, 19 assertions, 22 s).
 
 14.3 Mutation testing
 ---------------------
@@ -857,7 +857,7 @@ equivalent nor waived (at most two, each with its reason in the table).
 
 Measured by ``make mutants MUTANT_JOBS=4`` on a shared 8-core machine (load average about
 17): 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write that
-every POLL_PERIOD write overwrites, proved equivalent by eqy in 158 s; none waived; 369 s in
+every POLL_PERIOD write overwrites, proved equivalent by eqy in 149 s; none waived; 364 s in
 all, the baseline runs of the nine tests used included. As a check that the eqy set-up can
 fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
 minute. A run with eight jobs on an idle machine has not been measured.
@@ -871,9 +871,9 @@ ran other builds (load average 15 to 30), on the same RTL:
 ========================================  ==========  ============================================
 target                                    wall time   notes
 ========================================  ==========  ============================================
-``make formal FORMAL_JOBS=3``             29 s        eight proofs, three at a time
-``make coverage COV_PYTEST_ARGS="-n 4"``  430 s       lint of the cover checkers, 53 tests, report
-``make mutants MUTANT_JOBS=4``            369 s       nine baseline runs, 29 simulations, one eqy
+``make formal FORMAL_JOBS=3``             28 s        eight proofs, three at a time
+``make coverage COV_PYTEST_ARGS="-n 4"``  347 s       lint of the cover checkers, 53 tests, report
+``make mutants MUTANT_JOBS=4``            364 s       nine baseline runs, 29 simulations, one eqy
 ========================================  ==========  ============================================
 
 The Verilator builds take most of the coverage and mutant time (each mutant is a fresh build
