@@ -109,6 +109,19 @@ elab: elab-i2c elab-temp3w
 	  run_elab $$top "$$wrapper $$gflags" "_$$(echo $$gflags | tr -dc 'A-Za-z0-9_=' )"; \
 	done
 
+# The SPI sequencer against an earlier revision (REF=<commit>): Yosys proves the two
+# flattened designs equivalent (flow/accel_seq/equiv.tcl), e.g. the revision a layout ran on.
+.PHONY: equiv-ref
+equiv-ref:
+	@test -n "$(REF)" || { echo "error: REF=<commit> names the reference revision" >&2; exit 1; }
+	@$(call need,yosys)
+	rm -rf $(BUILD)/equiv && mkdir -p $(BUILD)/equiv/ref
+	git archive $(REF) rtl | tar -x -C $(BUILD)/equiv/ref
+	TMPDIR=/tmp EQUIV_GOLD_FILELIST=$(BUILD)/equiv/ref/$(FILELIST) EQUIV_GATE_FILELIST=$(FILELIST) \
+	  EQUIV_TOP=$(TOP) yosys -q -l $(BUILD)/equiv/equiv.log -c flow/accel_seq/equiv.tcl \
+	  || { tail -n 20 $(BUILD)/equiv/equiv.log; exit 1; }
+	@grep -B1 "are proven and 0 are unproven" $(BUILD)/equiv/equiv.log
+
 # The stock OpenROAD flow (FLOW_HOME: OpenROAD-flow-scripts' flow folder), run in build/pnr.
 pnr:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
