@@ -305,6 +305,7 @@ Details:
 - POLL: the poll timer first expires POLL_PERIOD cycles after entering POLL and then every
   POLL_PERIOD cycles. Each expiry makes a read pending with POLLED and the current
   ``timebase_o`` value as timestamp; an expiry while a read is still pending sets OVERRUN.
+  A POLL_PERIOD of 0 acts as 1 (a timer of zero cycles cannot expire).
 - A restart (REINIT, or an apply that changed the sensor's table or enabled it) goes to
   INIT at entry 0 with a fresh attempt count, from any state, when the sensor is enabled.
   A restart that arrives while a transfer of this sensor is granted waits for that
