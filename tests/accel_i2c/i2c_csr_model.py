@@ -289,9 +289,10 @@ class I2cCsrModel(CsrModel):
             lanes = strobe_mask(strb)
             sensor = reg.sensor
             self.dev_addr_shadow[sensor] = ((self.dev_addr_shadow[sensor] & ~lanes) | written) & DEV_ADDR_MASK
-            # A write that enables byte 0 (the field) is a DEVICE_ADDR write; whether one that
-            # enables only the empty upper bytes counts is not stated: both accepted.
-            mark = RESTART_YES if strb & 1 else RESTART_EITHER
+            # Section 6, "DEVICE_ADDR written": a write with at least one WSTRB bit set counts,
+            # also one that leaves the value or strobes only bytes 1 .. 3 (the INIT_ENTRY rule,
+            # under which a write without any strobe may count or not).
+            mark = RESTART_YES if strb & 0xF else RESTART_EITHER
             if self.table_written[sensor] is not RESTART_YES:
                 self.table_written[sensor] = mark
             return RESP_OKAY
