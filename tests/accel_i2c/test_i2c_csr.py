@@ -513,6 +513,66 @@ async def device_addr_shadow_and_apply(dut):
     await bench.finish(min_reads=n + 2, min_writes=10)
 
 
+@cocotb.test(timeout_time=us(40_000), timeout_unit="us")
+async def device_addr_write_meets_apply_ack(dut):
+    """A DEVICE_ADDR write landing around the apply_ack cycle is not lost (section 6, "DEVICE_ADDR
+    written"): it reaches dev_addr_o at the apply that first shows it, at the latest the next
+    one, and that apply restarts the sensor; a write in the ack cycle itself stays marked for
+    the next apply."""
+    bench = make_bench(dut, "i2c_csr_addr_at_ack")
+    await bench.start()
+    model = bench.model
+    n = bench.n
+    for index, lead in enumerate(range(-3, 9)):
+        sensor = index % n
+        addr = dev_addr_reg(sensor)
+        old_value = model.dev_addr_active[sensor]
+        new_value = (old_value + 1 + index) & 0x7F
+        await bench.write_apply()
+        await bench.wait_apply_req()
+        bench.free_apply = True
+        await RisingEdge(dut.clk_i)
+        base = 12
+        write_task = cocotb.start_soon(bench.write(addr, new_value, aw_delay=base - lead, w_delay=base - lead))
+        await ClockCycles(dut.clk_i, base + 1)
+        await bench.ack_now()
+        first_ack = bench.cycle
+        await write_task
+        await bench.cycles(4)
+        await bench.write_apply()
+        await bench.ack_apply()
+        await bench.cycles(4)
+        acks = [cycle for cycle in bench.acks if cycle >= first_ack - 2]
+        assert len(acks) == 2, f"expected two applies, saw {acks}"
+        first, second = acks
+
+        def addr_at(cycle):
+            value = [v for c, v in bench.dev_addr_log if c <= cycle][-1]
+            return value >> (7 * sensor) & 0x7F
+
+        changes = [cycle for cycle, _ in bench.dev_addr_log if cycle > first - 3]
+        assert all(cycle in (first, second) for cycle in changes), (
+            f"lead {lead}: dev_addr_o changed at {changes}, applies took effect at {first} and {second}")
+        assert addr_at(first - 1) == old_value, f"lead {lead}: the shadow reached dev_addr_o before the apply"
+        at_first = addr_at(first)
+        assert at_first in (old_value, new_value), f"lead {lead}: address 0x{at_first:02X} after the first apply"
+        assert addr_at(second) == new_value, f"lead {lead}: the write never reached dev_addr_o"
+        shows = first if at_first == new_value else second
+        pulses = [cycle for cycle, value in bench.restart_log if cycle >= first - 2 and value >> sensor & 1]
+        others = [(cycle, value) for cycle, value in bench.restart_log
+                  if cycle >= first - 2 and value & ~(1 << sensor)]
+        assert shows in pulses, (
+            f"lead {lead}: dev_addr_o shows the write from the apply at {shows}, restart_o[{sensor}] pulsed at"
+            f" {pulses}")
+        assert set(pulses) <= {first, second}, f"lead {lead}: restart pulses at {pulses}"
+        assert not others, f"lead {lead}: other sensors restarted {others}"
+        # Both applies done: the model's active copy is the shadow again.
+        model.apply()
+        bench.free_apply = False
+        await bench.cycles(2)
+    await bench.finish(min_reads=0, min_writes=30)
+
+
 @cocotb.test(timeout_time=us(60_000), timeout_unit="us")
 async def nack_and_bus_events(dut):
     """NACK events count per sensor and set STATUS.NACK and IRQ NACK; bus-clear pulses count
@@ -807,7 +867,7 @@ def test_i2c_csr_n8():
     """Eight sensors, other timing figures (CONFIG and I2C_TIMING show their low 8 bits)."""
     run_config("n8", "i2c_csr_eight_sensors", [
         "reset_values_and_access_types", "slverr_whole_space", "device_addr_shadow_and_apply",
-        "nack_and_bus_events", "random_register_sequence"])
+        "device_addr_write_meets_apply_ack", "nack_and_bus_events", "random_register_sequence"])
 
 
 def test_i2c_csr_limits():
