@@ -18,6 +18,7 @@ import resource
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.triggers import ReadOnly, Timer
 
 import fault_expect as fe
@@ -578,7 +579,10 @@ async def started(dut, name, before_release=None, **kwargs):
 
 
 def faulty_of(bench):
-    faulty = bench.rng.randrange(bench.num_sensors)
+    """The faulty slot: the build's +faulty_sensor (each test runs once per slot)."""
+    if "faulty_sensor" not in cocotb.plusargs:
+        raise RuntimeError("plusarg +faulty_sensor missing")
+    faulty = int(cocotb.plusargs["faulty_sensor"])
     bench.dut._log.info("faulty sensor %d (target 0x%02X)", faulty, bench.addresses[faulty])
     return faulty
 
@@ -656,33 +660,41 @@ async def nack_init_failed(dut):
 
 @watchdog(2_500_000)
 async def nack_init_retries(dut):
-    """Init attempts fail by NACKs of different kinds, then pass: attempt 1 at a write's data
-    byte (data NACK), attempt 2 at a readback's read address (address NACK, mid-table), attempt
-    3 whole. ATTEMPTS 2, NACK_COUNT 2, no FAILED; the sensor streams with FIRST on its first
-    beat and FORMAT 0x0F."""
+    """Three init attempts fail by NACKs of each kind, the fourth passes: attempt 1 at entry 0's
+    register byte (data NACK), attempt 2 at entry 1's data byte (data NACK), attempt 3 at the
+    read address of entry 2's readback (address NACK, mid-table). ATTEMPTS 3, NACK_COUNT 3, no
+    FAILED (that takes a fourth failure); the sensor streams with FIRST on its first beat and
+    FORMAT 0x0F."""
     holder = {}
 
     def before(bench):
         faulty = holder["faulty"] = faulty_of(bench)
-        bench.targets[faulty].nack_byte = 1
+        bench.targets[faulty].nack_byte = 0
 
     bench = await started(dut, "nack_init_retries", before_release=before)
     faulty = holder["faulty"]
     target = bench.targets[faulty]
 
-    async def steer():
-        await bench.wait_for(lambda: len(bench.failed_since(faulty, 0.0)) >= 1, "the data NACK", 2 * ODR_CYCLES,
-                             step=10)
+    def successes_since(time_ns):
+        return len([t for t in bench.accesses_since(faulty, time_ns) if t["err"] == ERR_NONE])
+
+    async def fail_once(since, what):
+        await bench.wait_for(lambda: len(bench.failed_since(faulty, since)) >= 1, what, 2 * ODR_CYCLES, step=5)
         target.nack_byte = None
-        # Attempt 2: entries 0 and 1 pass, the readback of entry 2 is not acknowledged.
-        first = bench.failed_since(faulty, 0.0)[0]["end_ns"]
-        await bench.wait_for(
-            lambda: len([t for t in bench.accesses_since(faulty, first) if t["err"] == ERR_NONE]) >= 5,
-            "entries 0 and 1 and the write of entry 2 of attempt 2", 2 * ODR_CYCLES, step=10)
-        target.nack_read_address = True
-        await bench.wait_for(lambda: len(bench.failed_since(faulty, first)) >= 1, "the readback NACK",
-                             2 * ODR_CYCLES, step=10)
         target.nack_read_address = False
+        return bench.failed_since(faulty, since)[0]["end_ns"]
+
+    async def steer():
+        first = await fail_once(0.0, "the register byte NACK")
+        # Attempt 2: entry 0 passes (write and readback), entry 1's data byte is not acknowledged.
+        await bench.wait_for(lambda: successes_since(first) >= 2, "entry 0 of attempt 2", 2 * ODR_CYCLES, step=5)
+        target.nack_byte = 1
+        second = await fail_once(first, "the data byte NACK")
+        # Attempt 3: entries 0 and 1 and the write of entry 2 pass, its readback is not.
+        await bench.wait_for(lambda: successes_since(second) >= 5, "entries 0, 1 and the write of entry 2",
+                             2 * ODR_CYCLES, step=5)
+        target.nack_read_address = True
+        await fail_once(second, "the readback address NACK")
 
     await steer()
     await bench.wait_init()
@@ -695,18 +707,19 @@ async def nack_init_retries(dut):
         await bench.wait_data_read(sensor, 0.0, 3)
     errors += await bench.check_registers("after the retries")
     status = await bench.read_status(faulty)
-    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7 != 2 or not status >> STATUS_NACK & 1:
-        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN, ATTEMPTS 2, NACK")
+    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7 != 3 or not status >> STATUS_NACK & 1:
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN, ATTEMPTS 3, NACK")
     if await bench.read_reg(bench.sensor_reg(faulty, SENS_FORMAT)) != ife.I2C_INIT_TABLE[0].data:
         errors.append(f"sensor {faulty}: FORMAT is not 0x0F after the retries")
     kinds = [t["err"] for t in bench.failed_since(faulty, 0.0)]
-    if kinds != [ERR_DATA_NACK, ERR_ADDR_NACK]:
-        errors.append(f"sensor {faulty}: failed accesses {kinds}, the bench injected a data and an address NACK")
+    if kinds != [ERR_DATA_NACK, ERR_DATA_NACK, ERR_ADDR_NACK]:
+        errors.append(f"sensor {faulty}: failed accesses {kinds}, the bench injected two data NACKs and an"
+                      " address NACK")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, timelines = bench.finish_faults()
     errors += problems
-    if timelines[faulty].count("nack") != 2 or timelines[faulty].count("failed"):
+    if timelines[faulty].count("nack") != 3 or timelines[faulty].count("failed"):
         errors.append(f"sensor {faulty}: expectation events {timelines[faulty].events}")
     for sensor in range(bench.num_sensors):
         errors += check_first(bench, sensor, [0])
@@ -719,41 +732,56 @@ async def nack_init_retries(dut):
 # -------------------------------------------------------------------------------------------------
 
 
-@watchdog(3_000_000)
+@watchdog(4_000_000)
 async def nack_data_read(dut):
-    """A data read of the faulty sensor whose read address is not acknowledged: no beat, NACK
-    counter 1, sticky NACK, IRQ NACK; the sensor re-runs init at once and its next beat carries
-    FIRST with the sequence number one further (the granted read counted). The other sensor's
-    beats stay equal to the expectation."""
+    """Two data reads of the faulty sensor not acknowledged: the first at its read address
+    (address NACK), the second at its register byte (data NACK). Each gives no beat, counts in
+    NACK_COUNT, sets the sticky NACK and IRQ NACK; the sensor re-runs init at once and its next
+    beat carries FIRST with the sequence number one further (the granted read counted). The
+    other sensor's beats stay equal to the expectation."""
     bench = await started(dut, "nack_data_read")
     faulty = faulty_of(bench)
     target = bench.targets[faulty]
     await streaming(bench)
-    mark = now_ns()
-    target.nack_read_address = True
-    await bench.wait_for(lambda: bench.failed_since(faulty, mark), "the NACKed data read", 2 * ODR_CYCLES, step=10)
-    target.nack_read_address = False
-    failed = bench.failed_since(faulty, mark)[0]
     errors = []
-    if failed["err"] != ERR_ADDR_NACK or failed["rw"] != 1:
-        errors.append(f"sensor {faulty}: the injected fault gave {ife.describe(failed)}")
-    beats_before = len(received_fields(bench, faulty))
-    await bench.wait_init_again(faulty, failed["end_ns"])
-    errors += await bench.check_registers("re-init after the NACKed read")
-    await bench.wait_data_read(faulty, failed["end_ns"], 3)
+    firsts = [0]
+    skipped = set()
+    for kind, label in ((ERR_ADDR_NACK, "read address"), (ERR_DATA_NACK, "register byte")):
+        await bench.wait_for(lambda: bench.bus_idle() and not target.int_level, "the sensor's data read done",
+                             2 * ODR_CYCLES, step=5)
+        mark = now_ns()
+        if kind == ERR_ADDR_NACK:
+            target.nack_read_address = True
+        else:
+            target.nack_byte = 0
+        await bench.wait_for(lambda: bench.failed_since(faulty, mark), f"the data read NACKed at its {label}",
+                             2 * ODR_CYCLES, step=5)
+        target.nack_read_address = False
+        target.nack_byte = None
+        failed = bench.failed_since(faulty, mark)[0]
+        if failed["err"] != kind or failed["rw"] not in (None, 1):
+            errors.append(f"sensor {faulty}: the NACK at the {label} gave {ife.describe(failed)}")
+        beats_before = len(received_fields(bench, faulty))
+        firsts.append(beats_before)
+        skipped.add(beats_before - 1)
+        await bench.wait_init_again(faulty, failed["end_ns"])
+        errors += await bench.check_registers(f"re-init after the NACK at the {label}")
+        await bench.wait_data_read(faulty, failed["end_ns"], 3)
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, timelines = bench.finish_faults()
     errors += problems
     timeline = timelines[faulty]
-    if len(timeline.failed_reads) != 1 or timeline.count("nack") != 1:
+    if len(timeline.failed_reads) != 2 or timeline.count("nack") != 2:
         errors.append(f"sensor {faulty}: expectation events {timeline.events}")
-    errors += check_first(bench, faulty, [0, beats_before])
-    errors += check_seq_gapless(bench, faulty, skipped_after={beats_before - 1})
+    errors += check_first(bench, faulty, firsts)
+    errors += check_seq_gapless(bench, faulty, skipped_after=skipped)
     for sensor in range(bench.num_sensors):
         if sensor != faulty:
             errors += check_first(bench, sensor, [0])
             errors += check_seq_gapless(bench, sensor)
+    if await bench.read_reg(bench.sensor_reg(faulty, SENS_NACK_COUNT)) != 2:
+        errors.append(f"sensor {faulty}: NACK_COUNT is not 2 after two NACKed reads")
     status = await bench.read_status(faulty)
     if not status >> STATUS_NACK & 1 or status & 0x7 != pkg_structs.STATE_RUN:
         errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN with NACK")
@@ -1242,7 +1270,7 @@ async def device_addr_change(dut):
 PROCESS_MEMORY_LIMIT = 8 << 30
 
 
-def _run(testcase):
+def _run(testcase, faulty):
     import simrun
 
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
@@ -1253,59 +1281,75 @@ def _run(testcase):
             toplevel="ivory_accel_i2c_seq",
             test_module="test_i2c_top_faults",
             build_name="i2c_top_faults",
-            seed_name=f"i2c_top_faults_{testcase}",
+            seed_name=f"i2c_top_faults_{testcase}_sensor{faulty}",
             file_list=FILE_LIST,
             tests_dir=HERE,
-            plusargs=top_plusargs(CONFIG),
+            plusargs=top_plusargs(CONFIG) + [f"+faulty_sensor={faulty}"],
             testcase=testcase,
         )
     finally:
         resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
 
 
-def test_nack_init_failed():
-    _run("nack_init_failed")
+# Every error injected at each of the two slots (target 0x53 and target 0x1D) in turn.
+FAULTY_SLOTS = pytest.mark.parametrize("faulty", range(CONFIG["num_sensors"]))
 
 
-def test_nack_init_retries():
-    _run("nack_init_retries")
+@FAULTY_SLOTS
+def test_nack_init_failed(faulty):
+    _run("nack_init_failed", faulty)
 
 
-def test_nack_data_read():
-    _run("nack_data_read")
+@FAULTY_SLOTS
+def test_nack_init_retries(faulty):
+    _run("nack_init_retries", faulty)
 
 
-def test_sda_held_low_bus_clear():
-    _run("sda_held_low_bus_clear")
+@FAULTY_SLOTS
+def test_nack_data_read(faulty):
+    _run("nack_data_read", faulty)
 
 
-def test_sda_stuck_bus_stuck():
-    _run("sda_stuck_bus_stuck")
+@FAULTY_SLOTS
+def test_sda_held_low_bus_clear(faulty):
+    _run("sda_held_low_bus_clear", faulty)
 
 
-def test_scl_stretch_past_limit():
-    _run("scl_stretch_past_limit")
+@FAULTY_SLOTS
+def test_sda_stuck_bus_stuck(faulty):
+    _run("sda_stuck_bus_stuck", faulty)
 
 
-def test_scl_stretch_short():
-    _run("scl_stretch_short")
+@FAULTY_SLOTS
+def test_scl_stretch_past_limit(faulty):
+    _run("scl_stretch_past_limit", faulty)
 
 
-def test_all_ones_suspect():
-    _run("all_ones_suspect")
+@FAULTY_SLOTS
+def test_scl_stretch_short(faulty):
+    _run("scl_stretch_short", faulty)
 
 
-def test_no_data_ready_stale():
-    _run("no_data_ready_stale")
+@FAULTY_SLOTS
+def test_all_ones_suspect(faulty):
+    _run("all_ones_suspect", faulty)
 
 
-def test_corrupted_readback_retry():
-    _run("corrupted_readback_retry")
+@FAULTY_SLOTS
+def test_no_data_ready_stale(faulty):
+    _run("no_data_ready_stale", faulty)
 
 
-def test_reset_during_read_bus_clear():
-    _run("reset_during_read_bus_clear")
+@FAULTY_SLOTS
+def test_corrupted_readback_retry(faulty):
+    _run("corrupted_readback_retry", faulty)
 
 
-def test_device_addr_change():
-    _run("device_addr_change")
+@FAULTY_SLOTS
+def test_reset_during_read_bus_clear(faulty):
+    _run("reset_during_read_bus_clear", faulty)
+
+
+@FAULTY_SLOTS
+def test_device_addr_change(faulty):
+    _run("device_addr_change", faulty)
