@@ -887,10 +887,10 @@ def test_i2c_csr_glitch_above_255():
 BUILD_MEMORY_LIMIT = 6 << 30
 
 
-@pytest.mark.xfail(strict=True, reason="Verilator 5.052 does not build tb_i2c_csr with NUM_SENSORS=1 and"
-                   " --vpi --public-flat-rw (the cocotb build): it grows past 12 GB, or segfaults under a"
-                   " memory limit; the same build without the VPI options and the SPI tb_csr_cfg at"
-                   " NUM_SENSORS=1 build")
+@pytest.mark.xfail(strict=True, reason="Verilator 5.052 does not build tb_i2c_csr with NUM_SENSORS=1 under"
+                   " --x-assign unique together with --public-flat-rw (the cocotb build): it grows past 12 GB,"
+                   " or stops with an internal fault under a memory limit; without either option it builds,"
+                   " and so does the SPI tb_csr_cfg at NUM_SENSORS=1 with both")
 def test_i2c_csr_one_sensor():
     """One sensor (section 3's lower end): the map, the holes of slots 1 .. 7 and DEVICE_ADDR."""
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
