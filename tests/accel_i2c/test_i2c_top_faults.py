@@ -958,6 +958,64 @@ async def scl_stretch_past_limit(dut):
     report(dut, errors)
 
 
+@watchdog(3_000_000)
+async def scl_stretch_in_init(dut):
+    """SCL held low past STRETCH_LIMIT in an init write of the faulty sensor (its third table
+    entry): BUS_STUCK counts as a failed attempt (section 5), the table starts again from entry
+    0 and passes: ATTEMPTS 1, no NACK, BUS_STUCK_COUNT 1, IRQ BUS_STUCK; both sensors stream."""
+    bench = await started(dut, "scl_stretch_in_init")
+    faulty = faulty_of(bench)
+    target = bench.targets[faulty]
+    bench.monitor.allow_abandon = True
+    timing = bench.timing
+
+    def accesses_done():
+        return len([t for t in bench.transactions_err(faulty) if t["err"] == ERR_NONE])
+
+    # Entries 0 and 1 written and read back: the transfer now addressed is entry 2's write.
+    await bench.wait_for(lambda: accesses_done() == 4 and target.addressed and target.falls < 11
+                         and target.current is not None and len(target.current["segments"]) == 1,
+                         "the faulty sensor's third init write", 2 * ODR_CYCLES, step=1)
+    target.stretch_ns = float("inf")
+    target.stretch_clocks = {23}  # inside the data byte of the write
+    await bench.wait_for(lambda: target.stretching, "the stretch", ODR_CYCLES, step=5)
+    stretch_ns = now_ns()
+    target.stretch_ns = None
+    target.stretch_clocks = None
+    decision_ns = stretch_ns + (timing.low + SYNC_SLACK + bench.config["stretch_limit"]) * CLK_NS
+    bench.stuck_ends.append(decision_ns)
+    await Timer(decision_ns - now_ns() + 400 * CLK_NS, unit="ns")
+    target.release_scl()
+    for each in bench.targets:
+        each.close_record()
+    errors = []
+    failed = bench.failed_since(faulty, 0.0)
+    if len(failed) != 1 or failed[0]["err"] != ERR_BUS_STUCK or failed[0]["addr"] != model.REG_BW_RATE:
+        errors.append(f"sensor {faulty}: failed accesses {[ife.describe(t) for t in failed]}, one stuck write of"
+                      " BW_RATE expected")
+    await bench.wait_init_again(faulty, decision_ns)
+    await bench.wait_for(lambda: all(bench.timeline(s).state == pkg_structs.STATE_RUN
+                                     for s in range(bench.num_sensors)), "both sensors in RUN", 2 * ODR_CYCLES,
+                         step=200)
+    bench.start_stream_recorded(range(bench.num_sensors))
+    for sensor in range(bench.num_sensors):
+        await bench.wait_data_read(sensor, decision_ns, 2)
+    errors += await bench.check_registers("after the stuck init write")
+    status = await bench.read_status(faulty)
+    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7 != 1 or status >> STATUS_NACK & 1:
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN, ATTEMPTS 1, no NACK")
+    bench.stop_stream_recorded()
+    await bench.wait_bus_quiet()
+    problems, timelines = bench.finish_faults()
+    errors += problems
+    if timelines[faulty].count("bus_stuck") != 1 or timelines[faulty].count("failed"):
+        errors.append(f"sensor {faulty}: expectation events {timelines[faulty].events}")
+    for sensor in range(bench.num_sensors):
+        errors += check_first(bench, sensor, [0])
+        errors += check_seq_gapless(bench, sensor)
+    report(dut, errors)
+
+
 # Cycles the synchronizer and the engine's own count add to the stuck decision, at most.
 SYNC_SLACK = 8
 
@@ -1323,6 +1381,11 @@ def test_sda_stuck_bus_stuck(faulty):
 @FAULTY_SLOTS
 def test_scl_stretch_past_limit(faulty):
     _run("scl_stretch_past_limit", faulty)
+
+
+@FAULTY_SLOTS
+def test_scl_stretch_in_init(faulty):
+    _run("scl_stretch_in_init", faulty)
 
 
 @FAULTY_SLOTS
