@@ -1259,7 +1259,8 @@ async def device_addr_change(dut):
     """The faulty slot's target moves to 0x2A and DEVICE_ADDR follows, applied: that sensor
     inits again at 0x2A (every access at the new address) with FIRST on its next beat; the other
     sensor does not restart. Then DEVICE_ADDR names an address no target answers (0x3B): every
-    attempt is NACKed, FAILED after four, NACK_COUNT 4."""
+    attempt is NACKed, FAILED after four, NACK_COUNT 4. Then 0x2A again: out of FAILED into init
+    with a fresh attempt count, streaming with FIRST."""
     bench = await started(dut, "device_addr_change")
     faulty = faulty_of(bench)
     target = bench.targets[faulty]
@@ -1305,13 +1306,25 @@ async def device_addr_change(dut):
         errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)} at a wrong address, expected"
                       f" {ife.status_text(want)}")
     errors += await bench.check_registers("FAILED at a wrong address")
+    # The right address again: the apply takes the sensor out of FAILED into init with a fresh
+    # attempt count (section 6), and it streams.
+    beats_failed = len(received_fields(bench, faulty))
+    await bench.write_reg(addr_reg, MOVED_ADDR)
+    back = await bench.apply_restart([faulty])
+    await bench.wait_init_again(faulty, back - 20 * CLK_NS)
+    await bench.wait_data_read(faulty, back, 2)
+    status = await bench.read_status(faulty)
+    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7:
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)} after the right address was applied,"
+                      " expected RUN with ATTEMPTS 0")
+    errors += await bench.check_registers("the right address again")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, timelines = bench.finish_faults()
     errors += problems
     if timelines[faulty].count("nack") != fe.INIT_ATTEMPTS or timelines[faulty].count("failed") != 1:
         errors.append(f"sensor {faulty}: expectation events {timelines[faulty].events}")
-    errors += check_first(bench, faulty, [0, beats_before])
+    errors += check_first(bench, faulty, [0, beats_before, beats_failed])
     for sensor in range(bench.num_sensors):
         if sensor != faulty:
             errors += check_first(bench, sensor, [0])
