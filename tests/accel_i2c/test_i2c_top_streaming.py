@@ -14,6 +14,7 @@ import resource
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.triggers import RisingEdge
 
 import model
@@ -30,7 +31,10 @@ from i2c_top_bench import (
     SENS_DEVICE_ADDR,
     SENS_FORMAT,
     SENS_INIT_ENTRY0,
+    SENS_SAMPLES,
+    SENS_STATUS,
     STATE_RUN,
+    STATUS_STATE_MASK,
     I2cTopBench,
     build_config,
     now_ns,
@@ -104,22 +108,7 @@ def check_arrival_phases(bench):
 
 
 def check_init(bench, sensor, errors):
-    """One slot's init on the wire: every entry written once and read back once, in order."""
-    transactions = bench.transactions(sensor)
-    errors += model.check_init_transactions(sensor, transactions, bench.table)
-    target = bench.targets[sensor]
-    want = model.init_writes(bench.table)
-    if target.writes != want:
-        errors.append(f"sensor {sensor}: the target saw writes {target.writes}, expected {want}")
-    readbacks = transactions[1:INIT_ACCESSES:2]
-    for entry, readback in zip(bench.table, readbacks):
-        if list(readback["data"]) != [entry.data]:
-            errors.append(
-                f"sensor {sensor}: readback of 0x{entry.addr:02X} returned {readback['data']},"
-                f" written 0x{entry.data:02X}"
-            )
-    if len(readbacks) != len(bench.table):
-        errors.append(f"sensor {sensor}: {len(readbacks)} readbacks for {len(bench.table)} entries")
+    errors += bench.init_errors(sensor)
 
 
 async def check_registers_after_init(bench, errors):
@@ -132,7 +121,10 @@ async def check_registers_after_init(bench, errors):
             want = 1 << 31 | entry.addr << 16 | entry.mask << 8 | entry.data
             got = await bench.read_reg(bench.sensor_reg(sensor, SENS_INIT_ENTRY0 + 4 * index))
             if got != want:
-                errors.append(f"sensor {sensor} INIT_ENTRY{index} reads 0x{got:08X}, section 7 gives 0x{want:08X}")
+                errors.append(
+                    f"sensor {sensor} INIT_ENTRY{index} reads 0x{got:08X}, section 7 gives"
+                    f" 0x{want:08X}"
+                )
         state = await bench.sensor_state(sensor)
         if state != STATE_RUN:
             errors.append(f"sensor {sensor}: STATE {state} after init, not RUN ({STATE_RUN})")
@@ -159,7 +151,8 @@ async def init_two_sensors(dut):
     for sensor in range(bench.num_sensors):
         check_init(bench, sensor, errors)
         if len(bench.transactions(sensor)) != INIT_ACCESSES:
-            errors.append(f"sensor {sensor}: {len(bench.transactions(sensor))} transfers, init has {INIT_ACCESSES}")
+            count = len(bench.transactions(sensor))
+            errors.append(f"sensor {sensor}: {count} transfers, init has {INIT_ACCESSES}")
     await check_registers_after_init(bench, errors)
     bench.finish()
     decoded = writes_of(decode_transfers(trace))
@@ -167,7 +160,9 @@ async def init_two_sensors(dut):
         got = [(register, value) for device, register, value in decoded if device == address]
         want = model.init_writes(bench.table)
         if got != want:
-            errors.append(f"sensor {sensor} (0x{address:02X}): sigrok-cli decoded {got}, expected {want}")
+            errors.append(
+                f"sensor {sensor} (0x{address:02X}): sigrok-cli decoded {got}, expected {want}"
+            )
     others = sorted({device for device, _, _ in decoded} - set(bench.addresses))
     if others:
         errors.append(f"sigrok-cli decoded writes to devices {others}")
@@ -179,29 +174,50 @@ async def init_two_sensors(dut):
 # -------------------------------------------------------------------------------------------------
 
 
-@cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_CYCLES * CLK_NS, timeout_unit="ns")
-async def steady_streaming(dut):
-    """Two sensors at 800 Hz for 64 periods from reset on, tready high: every beat equal to
-    the model, none lost."""
-    bench = I2cTopBench(dut, name="steady")
+async def run_steady(bench, phases_ns=None):
+    """Both sensors at 800 Hz for 64 periods from reset on, tready high; then every beat
+    against the model, no loss, the time base and the SAMPLES counters (64 each)."""
     await bench.start()
     sensors = list(range(bench.num_sensors))
     sources = [sample_source(random.Random(bench.rng.random())) for _ in sensors]
-    await bench.stream_until(sensors, STEADY_PERIODS, sources=sources)
+    await bench.stream_until(sensors, STEADY_PERIODS, sources=sources, phases_ns=phases_ns)
     await bench.wait_bus_quiet()
     await bench.cycles(200)
     await check_timebase(bench)
+    errors = check_arrival_phases(bench)
+    for sensor in sensors:
+        samples = await bench.read_reg(bench.sensor_reg(sensor, SENS_SAMPLES))
+        if samples != STEADY_PERIODS:
+            errors.append(
+                f"sensor {sensor}: SAMPLES reads {samples}, {STEADY_PERIODS} reads were granted"
+            )
     expectation = bench.finish()
     bench.check_no_loss(expectation, STEADY_PERIODS)
-    errors = check_arrival_phases(bench)
     assert not errors, "\n".join(errors)
+
+
+@cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_CYCLES * CLK_NS, timeout_unit="ns")
+async def steady_streaming(dut):
+    """Two sensors at 800 Hz for 64 periods, each at its own random phase: every beat equal
+    to the model, none lost."""
+    await run_steady(I2cTopBench(dut, name="steady"))
+
+
+@cocotb.test(timeout_time=(STEADY_PERIODS + 4) * ODR_CYCLES * CLK_NS, timeout_unit="ns")
+async def steady_streaming_together(dut):
+    """Two sensors at 800 Hz for 64 periods with their data-ready in the same cycle every
+    period (the bus's worst sharing: one read waits for the other each time): every beat
+    equal to the model, none lost."""
+    bench = I2cTopBench(dut, name="together")
+    phase = bench.rng.randrange(ODR_CYCLES) * CLK_NS + OFF_EDGE_NS
+    await run_steady(bench, phases_ns=[phase] * bench.num_sensors)
 
 
 # -------------------------------------------------------------------------------------------------
 # 3. Latency
 # -------------------------------------------------------------------------------------------------
 
-LATENCY_ROUNDS = 3
+LATENCY_ROUNDS = 5
 
 
 @cocotb.test(timeout_time=400_000 * CLK_NS, timeout_unit="ns")
@@ -236,7 +252,8 @@ async def latency(dut):
     await bench.cycles(200)
     bench.finish()
     assert worst_one <= LIMIT_ONE_SENSOR, (
-        f"one sensor: {worst_one} cycles from the INT pin to tvalid, the limit is {LIMIT_ONE_SENSOR}"
+        f"one sensor: {worst_one} cycles from the INT pin to tvalid, the limit is"
+        f" {LIMIT_ONE_SENSOR}"
     )
     assert worst_two <= LIMIT_TWO_SENSORS, (
         f"two sensors together: last tvalid {worst_two} cycles after the rise, the limit is"
@@ -267,11 +284,14 @@ async def glitch_filter(dut):
 
     def free(sensor):
         # A sensor with a long pulse not yet read gets no further pulse (it would overrun).
-        return len(bench.data_reads(sensor)) == long_pulses[sensor] and not bench.targets[sensor].addressed
+        read = len(bench.data_reads(sensor)) == long_pulses[sensor]
+        return read and not bench.targets[sensor].addressed
 
     for length in lengths:
         while True:
-            candidates = [sensor for sensor in range(bench.num_sensors) if length < glitch or free(sensor)]
+            candidates = [
+                sensor for sensor in range(bench.num_sensors) if length < glitch or free(sensor)
+            ]
             if candidates:
                 break
             await bench.cycles(50)
@@ -303,6 +323,54 @@ async def glitch_filter(dut):
     assert not errors, "\n".join(errors)
 
 
+GLITCH_END_ROUNDS = 6
+STATUS_STUCK = 5  # SENSOR STATUS bit (doc/accel_seq.rst section 10)
+
+
+@cocotb.test(timeout_time=300_000 * CLK_NS, timeout_unit="ns")
+async def glitch_at_read_end(dut):
+    """A pulse one cycle shorter than GLITCH_CYCLES just after a read's STOP, on the sensor
+    just read (its INT has fallen with the STOP, section 8) and on the other sensor, starts
+    no transfer and raises no STUCK: the pulse lands inside the stuck-INT window after the
+    response but leaves a low cycle in it."""
+    bench = I2cTopBench(dut, name="glitch_end")
+    await bench.start()
+    await bench.wait_init()
+    await bench.wait_bus_quiet(200)
+    glitch = bench.config["glitch_cycles"] - 1
+    errors = []
+    for round_index in range(GLITCH_END_ROUNDS):
+        reader = round_index % bench.num_sensors
+        other = (reader + 1) % bench.num_sensors
+        target = bench.targets[reader]
+        await bench.fire_together([reader])
+        await bench.wait_for(lambda: target.int_level == 0, f"the read of sensor {reader}",
+                             2 * bench.timing.read_cycles(6), step=1)
+        stop_ns = now_ns()
+        # At least two cycles after the fall was asked for, so that it reaches the pin and
+        # the pin is low at one edge or more before the pulse.
+        await bench.cycles(2 + bench.rng.randrange(4))
+        cocotb.start_soon(bench.int_pulse(reader, glitch))
+        await bench.cycles(bench.rng.randrange(4))
+        cocotb.start_soon(bench.int_pulse(other, glitch))
+        await bench.cycles(2000)
+        late = [
+            transfer
+            for transfer in bench.monitor.transfers
+            if transfer["start_ps"] / 1000 > stop_ns
+        ]
+        if late:
+            errors.append(f"round {round_index}: {len(late)} transfer(s) after the pulses")
+    for sensor in range(bench.num_sensors):
+        status = await bench.read_reg(bench.sensor_reg(sensor, SENS_STATUS))
+        if status >> STATUS_STUCK & 1:
+            errors.append(f"sensor {sensor}: STATUS.STUCK set (0x{status:08X})")
+        if status & STATUS_STATE_MASK != STATE_RUN:
+            errors.append(f"sensor {sensor}: STATE {status & STATUS_STATE_MASK}, not RUN")
+    bench.finish()
+    assert not errors, "\n".join(errors)
+
+
 # -------------------------------------------------------------------------------------------------
 # 5. NUM_SENSORS 1 and 8 (wrapper top)
 # -------------------------------------------------------------------------------------------------
@@ -315,7 +383,8 @@ async def one_sensor_streaming(dut):
     """NUM_SENSORS = 1 (0x53): init, then six 800 Hz periods, every beat equal to the model."""
     bench = I2cTopBench(dut, name="n1")
     await bench.start()
-    await bench.stream_until([0], ONE_SENSOR_PERIODS, sources=[sample_source(random.Random(bench.rng.random()))])
+    source = sample_source(random.Random(bench.rng.random()))
+    await bench.stream_until([0], ONE_SENSOR_PERIODS, sources=[source])
     await bench.wait_bus_quiet()
     await bench.cycles(200)
     errors = []
@@ -328,7 +397,10 @@ async def one_sensor_streaming(dut):
 EIGHT_PERIODS = 3
 
 
-@cocotb.test(timeout_time=(9 * 40_000 + (EIGHT_PERIODS + 3) * 2 * ODR_CYCLES) * CLK_NS, timeout_unit="ns")
+EIGHT_TEST_CYCLES = 9 * 40_000 + (EIGHT_PERIODS + 3) * 2 * ODR_CYCLES  # 8 inits, then 400 Hz
+
+
+@cocotb.test(timeout_time=EIGHT_TEST_CYCLES * CLK_NS, timeout_unit="ns")
 async def eight_sensors(dut):
     """NUM_SENSORS = 8: two ADXL345 (0x53, 0x1D) and six ADXL345-class parts at other addresses.
     Slots 2..7 reset to the two ADXL345 addresses (section 6), so right after reset their
@@ -341,14 +413,25 @@ async def eight_sensors(dut):
     # The first grant goes to slot 0, the second to slot 1: the apply lands before slot 2's.
     applied = await bench.set_device_addresses(range(2, bench.num_sensors))
     errors = []
+    early = [
+        transfer for transfer in bench.monitor.transfers if transfer["start_ps"] / 1000 < applied
+    ]
+    if len(early) > 2:
+        errors.append(
+            f"{len(early)} transfers started before the DEVICE_ADDR apply finished at"
+            f" {applied:.0f} ns: slots 2..7 may have used a reset address"
+        )
     for slot in range(bench.num_sensors):
         got = await bench.read_reg(bench.sensor_reg(slot, SENS_DEVICE_ADDR))
         if got != addresses[slot]:
-            errors.append(f"slot {slot}: DEVICE_ADDR reads 0x{got:02X}, written 0x{addresses[slot]:02X}")
+            errors.append(
+                f"slot {slot}: DEVICE_ADDR reads 0x{got:02X}, written 0x{addresses[slot]:02X}"
+            )
     dut._log.info("DEVICE_ADDR of slots 2..7 applied at %.0f ns", applied)
     sources = [sample_source(random.Random(bench.rng.random())) for _ in range(bench.num_sensors)]
-    await bench.stream_until(list(range(bench.num_sensors)), EIGHT_PERIODS, period_ns=EIGHT_PERIOD_NS,
-                             sources=sources)
+    await bench.stream_until(
+        list(range(bench.num_sensors)), EIGHT_PERIODS, period_ns=EIGHT_PERIOD_NS, sources=sources
+    )
     await bench.wait_bus_quiet(limit_cycles=4 * EIGHT_PERIOD_NS // CLK_NS)
     await bench.cycles(200)
     for slot in range(bench.num_sensors):
@@ -380,8 +463,9 @@ def test_bench_timing_figures():
 # pytest entry points: one simulation per cocotb test, each with its own seed name
 # -------------------------------------------------------------------------------------------------
 
-# Address-space cap for the build and the simulation (as the SPI top tests).
-PROCESS_MEMORY_LIMIT = 8 << 30
+# Address-space cap for the build and the simulation: a Verilator run that grows without bound
+# fails with an allocation error instead of taking the shared machine's memory.
+PROCESS_MEMORY_LIMIT = 4 << 30
 DEFAULT_CONFIG = build_config()
 N1_CONFIG = build_config(num_sensors=1)
 N8_CONFIG = build_config(num_sensors=8, watchdog_cycles=EIGHT_WATCHDOG_CYCLES)
@@ -391,7 +475,9 @@ def _run(testcase, config=DEFAULT_CONFIG, build="i2c_top_default", wrapper=False
     import simrun
 
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
+    limit = PROCESS_MEMORY_LIMIT
+    if hard != resource.RLIM_INFINITY:
+        limit = min(hard, limit)
     resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
     try:
         simrun.run(
@@ -418,6 +504,10 @@ def test_i2c_steady_streaming():
     _run("steady_streaming")
 
 
+def test_i2c_steady_streaming_together():
+    _run("steady_streaming_together")
+
+
 def test_i2c_latency():
     _run("latency")
 
@@ -426,6 +516,17 @@ def test_i2c_glitch_filter():
     _run("glitch_filter")
 
 
+def test_i2c_glitch_at_read_end():
+    _run("glitch_at_read_end")
+
+
+@pytest.mark.xfail(
+    strict=True,
+    reason="the NUM_SENSORS = 1 build does not finish: Verilator 5.052 stops with an internal fault"
+    " (its memory grows to the address-space cap) on the block at NUM_SENSORS = 1 with the"
+    " project's --assert --x-assign unique and cocotb's --vpi --public-flat-rw; the register block"
+    " in the I2C map alone (tb_i2c_csr, NUM_SENSORS=1) does the same, NUM_SENSORS = 2 builds",
+)
 def test_i2c_one_sensor():
     _run("one_sensor_streaming", N1_CONFIG, "i2c_top_n1", wrapper=True)
 
