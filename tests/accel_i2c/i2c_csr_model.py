@@ -131,10 +131,10 @@ class I2cCsrConfig:
         # Section 3's legal ranges.
         if not 1 <= self.num_sensors <= 8:
             raise ValueError(f"num_sensors {self.num_sensors} outside 1..8")
-        if not 65 <= self.scl_low_cycles <= 183:
-            raise ValueError(f"scl_low_cycles {self.scl_low_cycles} outside 65..183")
-        if self.scl_high_cycles < 30:
-            raise ValueError(f"scl_high_cycles {self.scl_high_cycles} under 30")
+        if not 75 <= self.scl_low_cycles <= 115:
+            raise ValueError(f"scl_low_cycles {self.scl_low_cycles} outside 75..115")
+        if self.scl_high_cycles < 45:
+            raise ValueError(f"scl_high_cycles {self.scl_high_cycles} under 45")
         if self.scl_low_cycles + self.scl_high_cycles < 125:
             raise ValueError("scl_low_cycles + scl_high_cycles under 125 (400 kHz)")
         if not 1 <= self.glitch_cycles <= WORD_MASK:

@@ -41,10 +41,10 @@ WORD_MASK = 0xFFFF_FFFF
 CONFIGS = {
     "default": I2cCsrConfig(),
     # Eight sensors; I2C_TIMING shows the low 8 bits of SCL_HIGH_CYCLES 300 (0x2C).
-    "n8": I2cCsrConfig(num_sensors=8, scl_low_cycles=183, scl_high_cycles=300, glitch_cycles=200,
+    "n8": I2cCsrConfig(num_sensors=8, scl_low_cycles=115, scl_high_cycles=300, glitch_cycles=200,
                        watchdog_cycles=250_000, fifo_depth=32, stretch_limit=16),
     # The ends of section 3's ranges with two sensors.
-    "limits": I2cCsrConfig(num_sensors=2, scl_low_cycles=65, scl_high_cycles=60, glitch_cycles=1,
+    "limits": I2cCsrConfig(num_sensors=2, scl_low_cycles=80, scl_high_cycles=45, glitch_cycles=1,
                            watchdog_cycles=1, fifo_depth=2, stretch_limit=0xFFFF_FFFF),
     # GLITCH_CYCLES above 255: legal in section 3 (>= 1), CONFIG shows its low 8 bits (section 6).
     "wide_glitch": I2cCsrConfig(num_sensors=2, glitch_cycles=300),
