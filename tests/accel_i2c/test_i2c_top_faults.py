@@ -36,6 +36,7 @@ from i2c_top_bench import (
     now_ns,
     top_plusargs,
 )
+from i2c_target import HOLD_NS
 
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
@@ -1173,39 +1174,62 @@ async def corrupted_readback_retry(dut):
 # -------------------------------------------------------------------------------------------------
 
 
-@watchdog(6_000_000)
+# Longer than a target's output hold after an SCL fall (i2c_target.py, HOLD_NS).
+SETTLED_NS = HOLD_NS[1] + 100
+
+
+@watchdog(8_000_000)
 async def reset_during_read_bus_clear(dut):
-    """Reset at a random point of a data read while the target sends a 0 (its data bytes are
-    zero): both enables fall in the reset's time step, the target keeps SDA low, and after the
-    release the first request runs a bus clear that frees it (SDA high by the master's ACK
-    slot, then a STOP) before the first START; BUS_CLEAR_COUNT 1 and IRQ_STATUS.BUS_CLEAR in
-    the new epoch, init of both sensors and streaming as the expectation gives. Four rounds."""
+    """Reset at a random point of a read while the target sends a 0: both enables fall in the
+    reset's time step, the target keeps SDA low, and after the release the first request runs
+    a bus clear that frees it (section 4.5: SDA reads high within nine clocks, then START and
+    STOP) before the first START of a transfer; in the new epoch BUS_CLEAR_COUNT is 1,
+    IRQ_STATUS.BUS_CLEAR is set, no access fails (BUS_STUCK_COUNT 0, no NACK), both sensors
+    init and stream as the expectation gives. Six rounds, two of each kind: a data read of six
+    zero bytes (every data bit a 0), a data read of random bytes, and an init readback (after
+    REINIT)."""
     bench = await started(dut, "reset_during_read_bus_clear")
+    first_sensor = faulty_of(bench)
     errors = []
     await streaming(bench, reads_each=1)
     zeros = [0] * 6
-    rounds = 4
-    for round_index in range(rounds):
-        sensor = bench.rng.randrange(bench.num_sensors)
+    kinds = ["zero data", "random data", "init readback"] * 2
+    period = bench.timing.period
+    for round_index, kind in enumerate(kinds):
+        sensor = (first_sensor + round_index) % bench.num_sensors
         target = bench.targets[sensor]
-        label = f"round {round_index} (sensor {sensor})"
-        # Zero data: every data bit the target sends is a 0, the master-ACK slots are released.
-        bench.stop_stream_recorded([sensor])
-        await bench.wait_bus_quiet()
-        mark = now_ns()
-        target.load_sample(zeros)
-        await bench.wait_for(lambda: target.transmitting() and target.current is not None
-                             and target.current["segments"] and target.current["segments"][-1]["read"],
-                             f"{label}: the read's data phase", 2 * ODR_CYCLES, step=1)
-        # A random point among the data bits: 1 to 40 SCL periods into the data phase.
-        await bench.cycles(bench.rng.randrange(1, 40 * bench.timing.period))
-        for _ in range(3 * bench.timing.period):
-            if target.driving_sda_low():
+        label = f"round {round_index} ({kind}, sensor {sensor})"
+        if kind == "zero data":
+            bench.stop_stream_recorded([sensor])
+            await bench.wait_bus_quiet()
+            target.load_sample(zeros)
+        elif kind == "init readback":
+            await bench.wait_bus_quiet()
+            await bench.reinit(sensor)
+        want_bytes = 6 if kind != "init readback" else 1
+
+        def in_read():
+            current = target.current
+            return (target.transmitting() and current is not None and current["segments"]
+                    and current["segments"][-1]["read"] and current["segments"][-1]["address"] == target.address)
+
+        await bench.wait_for(in_read, f"{label}: the read's data phase", 3 * ODR_CYCLES, step=1)
+        # A random point of the data phase (9 SCL periods per byte), then the next bit the
+        # target sends as a 0.
+        await bench.cycles(bench.rng.randrange(1, 9 * want_bytes * period - 2 * period))
+        # The target changes its SDA drive a hold time (at most 500 ns) after each SCL fall: a
+        # cut inside that window could leave it about to let go. Cut once it has settled low.
+        def settled_low():
+            last_fall = bench.monitor.last_scl_fall
+            return target.driving_sda_low() and last_fall is not None and now_ns() - last_fall / 1000 > SETTLED_NS
+
+        for _ in range(20 * period):
+            if settled_low() or not in_read():
                 break
             await bench.cycles(1)
         await Timer(bench.rng.randrange(1, CLK_NS), unit="ns")
-        driving = target.driving_sda_low()
-        cut_ns = await bench.reset_now(errors, label)
+        driving = settled_low() and in_read()
+        await bench.reset_now(errors, label)
         bench.stop_stream_recorded()
         for each in bench.targets:
             each.stop_data_ready()
@@ -1214,7 +1238,7 @@ async def reset_during_read_bus_clear(dut):
                 # reset so that the new epoch starts with INT low (as the SPI fault tests).
                 each.regs[0x30] &= ~0x80
                 each._set_int(0)
-        await bench.cycles(2)
+        await bench.cycles(SETTLED_NS // CLK_NS)
         if not driving or not target.driving_sda_low():
             errors.append(f"{label}: the target was not left driving SDA low (bench: cut point)")
         clears = len(bench.monitor.bus_clears)
@@ -1231,6 +1255,9 @@ async def reset_during_read_bus_clear(dut):
         await bench.wait_for(lambda: all(bench.timeline(s).state == pkg_structs.STATE_RUN
                                          for s in range(bench.num_sensors)), f"{label}: both sensors in RUN",
                              2 * ODR_CYCLES, step=200)
+        failed = [t for s in range(bench.num_sensors) for t in bench.transactions_err(s) if t["err"] != ERR_NONE]
+        if failed:
+            errors.append(f"{label}: failed accesses after the reset {[ife.describe(t) for t in failed]}")
         bench.start_stream_recorded(range(bench.num_sensors))
         for each in range(bench.num_sensors):
             await bench.wait_data_read(each, bench.epoch.release_ns, 2)
@@ -1238,7 +1265,8 @@ async def reset_during_read_bus_clear(dut):
         count = await bench.read_reg(REG_BUS_CLEAR_COUNT)
         if count != 1:
             errors.append(f"{label}: BUS_CLEAR_COUNT {count} after the reset, expected 1")
-        _ = cut_ns
+        if await bench.read_reg(REG_BUS_STUCK_COUNT) != 0:
+            errors.append(f"{label}: BUS_STUCK_COUNT not 0 after the reset")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, _ = bench.finish_faults()
