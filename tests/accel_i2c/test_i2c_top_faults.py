@@ -74,6 +74,7 @@ STATUS_SUSPECT = 7
 BUS_STATUS_STUCK = 0
 
 SEQ_MASK = 0xFF
+BUS_CLEAR_CLOCKS = 9  # section 4.5: up to nine clocks
 SUSPECT_AXIS = 0xFFFF  # section 9 (the SPI beat): all six bytes 0xFF give -1 on every axis
 # An address no target answers to, and a free one a target is moved to.
 ABSENT_ADDR = 0x3B
@@ -800,7 +801,7 @@ async def nack_data_read(dut):
 @watchdog(4_000_000)
 async def sda_held_low_bus_clear(dut):
     """Between transfers the faulty target pulls SDA low and lets go after k of the nine
-    clearing clocks (k = 1..8 over the rounds): the next transfer starts with a bus clear of
+    clearing clocks (k = 1..9 over the rounds, in a seeded order): the next transfer starts with a bus clear of
     k clocks and a STOP, BUS_CLEAR_COUNT counts each, IRQ BUS_CLEAR; no access fails and both
     streams stay equal to the expectation."""
     bench = await started(dut, "sda_held_low_bus_clear")
@@ -808,10 +809,10 @@ async def sda_held_low_bus_clear(dut):
     target = bench.targets[faulty]
     await streaming(bench, reads_each=1)
     errors = []
-    rounds = list(range(1, 9))
+    rounds = list(range(1, BUS_CLEAR_CLOCKS + 1))
     bench.rng.shuffle(rounds)
     timing = bench.timing
-    for falls in rounds[:5]:
+    for falls in rounds:
         clears = len(bench.monitor.bus_clears)
         await bench.quiet_moment(margin_cycles=12 * timing.period + 2 * timing.low)
         target.hold_sda_for_falls(falls)
@@ -826,8 +827,8 @@ async def sda_held_low_bus_clear(dut):
     await bench.cycles(ODR_CYCLES)
     errors += await bench.check_registers("after the bus clears")
     count = await bench.read_reg(REG_BUS_CLEAR_COUNT)
-    if count != 5:
-        errors.append(f"BUS_CLEAR_COUNT {count}, five bus clears injected")
+    if count != len(rounds):
+        errors.append(f"BUS_CLEAR_COUNT {count}, {len(rounds)} bus clears injected")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, timelines = bench.finish_faults()
