@@ -220,13 +220,20 @@ class I2cSensorTimeline(fe.SensorTimeline):
         elif err == ERR_BUS_STUCK:
             self.events.append(("bus_stuck", end))
 
+    def _unfit(self, transaction) -> bool:
+        """A transfer that no response of section 4.7 describes (a wrong master ACK, a
+        transfer to an absent address that did not stop at once): an error of the design."""
+        if transaction.get("err", ERR_NONE) is None:
+            self._error(transaction["start_ns"], f"no response form fits {describe(transaction)}")
+            self.broken = True
+            return True
+        return False
+
     def _init_transaction(self, transaction, cut):
+        if self._unfit(transaction):
+            return
         err = transaction.get("err", ERR_NONE)
         if cut or err == ERR_NONE:
-            if err is None:
-                self._error(transaction["start_ns"], f"no response form fits {describe(transaction)}")
-                self.broken = True
-                return
             super()._init_transaction(transaction, cut)
             return
         start = transaction["start_ns"]
@@ -254,6 +261,8 @@ class I2cSensorTimeline(fe.SensorTimeline):
             self._set_state(end, pkg_structs.STATE_FAILED)
 
     def _data_transaction(self, transaction, cut):
+        if self._unfit(transaction):
+            return
         err = transaction.get("err", ERR_NONE)
         if cut or err == ERR_NONE:
             super()._data_transaction(transaction, cut)

@@ -540,6 +540,14 @@ def flag(fields, bit):
     return fields["flags"] >> bit & 1
 
 
+def streaming_state(status):
+    """STATUS.STATE RUN or POLL. A read that ends just as the target's next sample comes (the
+    part holds it until the STOP, then raises INT) leaves INT high through the stuck window:
+    POLL (doc/accel_seq.rst section 6). check_registers compares the exact state with the
+    expectation; these checks only ask that the sensor streams."""
+    return status & 0x7 in (pkg_structs.STATE_RUN, pkg_structs.STATE_POLL)
+
+
 def check_first(bench, sensor, first_indices, since_ns=None):
     """FIRST exactly on the listed beats of this epoch."""
     since = bench.epoch.release_ns if since_ns is None else since_ns
@@ -709,8 +717,8 @@ async def nack_init_retries(dut):
         await bench.wait_data_read(sensor, 0.0, 3)
     errors += await bench.check_registers("after the retries")
     status = await bench.read_status(faulty)
-    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7 != 3 or not status >> STATUS_NACK & 1:
-        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN, ATTEMPTS 3, NACK")
+    if not streaming_state(status) or status >> 8 & 0x7 != 3 or not status >> STATUS_NACK & 1:
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected streaming, ATTEMPTS 3, NACK")
     if await bench.read_reg(bench.sensor_reg(faulty, SENS_FORMAT)) != ife.I2C_INIT_TABLE[0].data:
         errors.append(f"sensor {faulty}: FORMAT is not 0x0F after the retries")
     kinds = [t["err"] for t in bench.failed_since(faulty, 0.0)]
@@ -785,8 +793,8 @@ async def nack_data_read(dut):
     if await bench.read_reg(bench.sensor_reg(faulty, SENS_NACK_COUNT)) != 2:
         errors.append(f"sensor {faulty}: NACK_COUNT is not 2 after two NACKed reads")
     status = await bench.read_status(faulty)
-    if not status >> STATUS_NACK & 1 or status & 0x7 != pkg_structs.STATE_RUN:
-        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN with NACK")
+    if not status >> STATUS_NACK & 1 or not streaming_state(status):
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected streaming with NACK")
     await bench.clear_status(faulty, STATUS_NACK)
     await bench.clear_irq(1 << IRQ_NACK)
     errors += await bench.check_registers("NACK cleared")
@@ -1004,8 +1012,8 @@ async def scl_stretch_in_init(dut):
         await bench.wait_data_read(sensor, decision_ns, 2)
     errors += await bench.check_registers("after the stuck init write")
     status = await bench.read_status(faulty)
-    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7 != 1 or status >> STATUS_NACK & 1:
-        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN, ATTEMPTS 1, no NACK")
+    if not streaming_state(status) or status >> 8 & 0x7 != 1 or status >> STATUS_NACK & 1:
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected streaming, ATTEMPTS 1, no NACK")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, timelines = bench.finish_faults()
@@ -1159,8 +1167,8 @@ async def corrupted_readback_retry(dut):
         await bench.wait_data_read(sensor, 0.0, 2)
     errors = await bench.check_registers("after the retries")
     status = await bench.read_status(faulty)
-    if status >> 8 & 0x7 != 2 or status & 0x7 != pkg_structs.STATE_RUN or status >> STATUS_NACK & 1:
-        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected RUN, ATTEMPTS 2, no NACK")
+    if status >> 8 & 0x7 != 2 or not streaming_state(status) or status >> STATUS_NACK & 1:
+        errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)}, expected streaming, ATTEMPTS 2, no NACK")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
     problems, timelines = bench.finish_faults()
@@ -1216,8 +1224,10 @@ async def reset_during_read_bus_clear(dut):
 
         await bench.wait_for(in_read, f"{label}: the read's data phase", 3 * ODR_CYCLES, step=1)
         # A random point of the data phase (9 SCL periods per byte), then the next bit the
-        # target sends as a 0.
-        await bench.cycles(bench.rng.randrange(1, 9 * want_bytes * period - 2 * period))
+        # target sends as a 0. Every value of the I2C init table has a 0 among its first three
+        # bits (0x0F, 0x08, 0x0D, 0x80): a readback is cut in its first three bit slots.
+        span = 9 * want_bytes * period - 2 * period if kind != "init readback" else 2 * period
+        await bench.cycles(bench.rng.randrange(1, span))
         # The target changes its SDA drive a hold time (at most 500 ns) after each SCL fall: a
         # cut inside that window could leave it about to let go. Cut once it has settled low.
         def settled_low():
@@ -1343,9 +1353,9 @@ async def device_addr_change(dut):
     await bench.wait_init_again(faulty, back - 20 * CLK_NS)
     await bench.wait_data_read(faulty, back, 2)
     status = await bench.read_status(faulty)
-    if status & 0x7 != pkg_structs.STATE_RUN or status >> 8 & 0x7:
+    if not streaming_state(status) or status >> 8 & 0x7:
         errors.append(f"sensor {faulty}: STATUS {ife.status_text(status)} after the right address was applied,"
-                      " expected RUN with ATTEMPTS 0")
+                      " expected streaming with ATTEMPTS 0")
     errors += await bench.check_registers("the right address again")
     bench.stop_stream_recorded()
     await bench.wait_bus_quiet()
