@@ -35,6 +35,7 @@ from i2c_top_bench import (
     build_config,
     now_ns,
     top_plusargs,
+    wrapper_parameters,
 )
 from i2c_target import HOLD_NS
 
@@ -1380,21 +1381,30 @@ async def device_addr_change(dut):
 PROCESS_MEMORY_LIMIT = 8 << 30
 
 
-def _run(testcase, faulty):
+# The second build: the longest low phase and the shortest high phase of section 3, and a
+# STRETCH_LIMIT of 40 us, through the wrapper top.
+TIMING_CONFIG = build_config(scl_low_cycles=115, scl_high_cycles=45, stretch_limit=2000)
+WRAPPER = HERE / "wrappers" / "tb_accel_i2c_cfg.sv"
+
+
+def _run(testcase, faulty, config=CONFIG):
     import simrun
 
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
     limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
     resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
     try:
+        default = config is CONFIG
         simrun.run(
-            toplevel="ivory_accel_i2c_seq",
+            toplevel="ivory_accel_i2c_seq" if default else "tb_accel_i2c_cfg",
             test_module="test_i2c_top_faults",
-            build_name="i2c_top_faults",
-            seed_name=f"i2c_top_faults_{testcase}_sensor{faulty}",
+            build_name="i2c_top_faults" if default else "i2c_top_faults_timing",
+            seed_name=f"i2c_top_faults_{testcase}_sensor{faulty}" + ("" if default else "_timing"),
             file_list=FILE_LIST,
             tests_dir=HERE,
-            plusargs=top_plusargs(CONFIG) + [f"+faulty_sensor={faulty}"],
+            extra_sources=() if default else [WRAPPER],
+            parameters=None if default else wrapper_parameters(config),
+            plusargs=top_plusargs(config) + [f"+faulty_sensor={faulty}"],
             testcase=testcase,
         )
     finally:
@@ -1468,3 +1478,38 @@ def test_reset_during_read_bus_clear(faulty):
 @FAULTY_SLOTS
 def test_device_addr_change(faulty):
     _run("device_addr_change", faulty)
+
+
+@FAULTY_SLOTS
+def test_nack_data_read_timing(faulty):
+    _run("nack_data_read", faulty, TIMING_CONFIG)
+
+
+@FAULTY_SLOTS
+def test_sda_held_low_bus_clear_timing(faulty):
+    _run("sda_held_low_bus_clear", faulty, TIMING_CONFIG)
+
+
+@FAULTY_SLOTS
+def test_sda_stuck_bus_stuck_timing(faulty):
+    _run("sda_stuck_bus_stuck", faulty, TIMING_CONFIG)
+
+
+@FAULTY_SLOTS
+def test_scl_stretch_past_limit_timing(faulty):
+    _run("scl_stretch_past_limit", faulty, TIMING_CONFIG)
+
+
+@FAULTY_SLOTS
+def test_scl_stretch_in_init_timing(faulty):
+    _run("scl_stretch_in_init", faulty, TIMING_CONFIG)
+
+
+@FAULTY_SLOTS
+def test_scl_stretch_short_timing(faulty):
+    _run("scl_stretch_short", faulty, TIMING_CONFIG)
+
+
+@FAULTY_SLOTS
+def test_reset_during_read_bus_clear_timing(faulty):
+    _run("reset_during_read_bus_clear", faulty, TIMING_CONFIG)
