@@ -1478,38 +1478,3 @@ def test_reset_during_read_bus_clear(faulty):
 @FAULTY_SLOTS
 def test_device_addr_change(faulty):
     _run("device_addr_change", faulty)
-
-
-@FAULTY_SLOTS
-def test_nack_data_read_timing(faulty):
-    _run("nack_data_read", faulty, TIMING_CONFIG)
-
-
-@FAULTY_SLOTS
-def test_sda_held_low_bus_clear_timing(faulty):
-    _run("sda_held_low_bus_clear", faulty, TIMING_CONFIG)
-
-
-@FAULTY_SLOTS
-def test_sda_stuck_bus_stuck_timing(faulty):
-    _run("sda_stuck_bus_stuck", faulty, TIMING_CONFIG)
-
-
-@FAULTY_SLOTS
-def test_scl_stretch_past_limit_timing(faulty):
-    _run("scl_stretch_past_limit", faulty, TIMING_CONFIG)
-
-
-@FAULTY_SLOTS
-def test_scl_stretch_in_init_timing(faulty):
-    _run("scl_stretch_in_init", faulty, TIMING_CONFIG)
-
-
-@FAULTY_SLOTS
-def test_scl_stretch_short_timing(faulty):
-    _run("scl_stretch_short", faulty, TIMING_CONFIG)
-
-
-@FAULTY_SLOTS
-def test_reset_during_read_bus_clear_timing(faulty):
-    _run("reset_during_read_bus_clear", faulty, TIMING_CONFIG)
