@@ -2,7 +2,7 @@
 sections 3, 5, 7 and 8 for the values it shows).
 
 The SPI register model (tests/accel_seq/csr_model.py) extended, not changed: the I2C ID,
-CONFIG word, POLL_PERIOD and INIT_ENTRY resets, the global bus registers (BUS_STATUS,
+CONFIG word, POLL_PERIOD, INIT_ENTRY and ENABLE resets, the global bus registers (BUS_STATUS,
 BUS_CLEAR_COUNT, BUS_STUCK_COUNT, I2C_TIMING, STRETCH_LIMIT), IRQ bits 6 .. 8, and per sensor
 STATUS.NACK, DEVICE_ADDR (shadow and active, restart at the apply after a write) and
 NACK_COUNT. Every offset mapped in neither map answers SLVERR.
@@ -48,6 +48,9 @@ DEFAULT_TABLE_I2C = tuple(
     + [0] * (csr_model.INIT_ENTRIES - len(DEFAULT_ENTRIES_I2C))
 )
 FORMAT_AFTER_INIT = 0x0F
+
+# Section 6: only slots 0 and 1 start enabled (the others reset to their addresses).
+ENABLE_RESET_SLOTS = 0x03
 
 # ADXL345 data sheet, I2C section: ALT ADDRESS low 0x53, high 0x1D.
 ADDR_ALT_LOW = 0x53
@@ -150,6 +153,11 @@ class I2cCsrConfig:
     def sensor_mask(self) -> int:
         return (1 << self.num_sensors) - 1
 
+    @property
+    def enable_reset(self) -> int:
+        """ENABLE after reset (section 6): slots 0 and 1 only, 0x03 (0x01 with one slot)."""
+        return self.sensor_mask & ENABLE_RESET_SLOTS
+
     def spi_config(self) -> CsrConfig:
         """The SPI configuration the reused units take (section 11): the shared fields copied,
         sclk_div the stuck window. Used here only to lay out the SPI part of the map; the
@@ -184,6 +192,7 @@ def register_map_i2c(cfg: I2cCsrConfig) -> dict[int, RegDef]:
     change(csr_model.REG_ID, reset=ID_VALUE_I2C)
     change(csr_model.REG_CONFIG, reset=cfg.config_word)
     change(csr_model.REG_WATCHDOG, reset=cfg.watchdog_cycles & WORD_MASK)
+    change(csr_model.REG_ENABLE, reset=cfg.enable_reset)
     change(csr_model.REG_IRQ_STATUS, mask=IRQ_MASK_I2C)
     change(csr_model.REG_IRQ_ENABLE, mask=IRQ_MASK_I2C)
     added = [
@@ -234,6 +243,8 @@ class I2cCsrModel(CsrModel):
         self.shadow = [SensorConfig(table=list(DEFAULT_TABLE_I2C), poll_period=POLL_PERIOD_DEFAULT_I2C)
                        for _ in range(n)]
         self.active = copy.deepcopy(self.shadow)
+        self.enable_shadow = self.cfg.enable_reset
+        self.enable_active = self.cfg.enable_reset
         self.dev_addr_shadow = [default_dev_addr(s) for s in range(n)]
         self.dev_addr_active = list(self.dev_addr_shadow)
         self.nack_count = [0] * n

@@ -340,7 +340,7 @@ async def reset_values_and_access_types(dut):
         i2c_csr_model.REG_BUS_STATUS: 0x300,  # lines high (the bench drives them idle), not stuck
         i2c_csr_model.REG_BUS_CLEAR_COUNT: 0,
         i2c_csr_model.REG_BUS_STUCK_COUNT: 0,
-        csr_model.REG_ENABLE: cfg.sensor_mask,
+        csr_model.REG_ENABLE: 0x03 if cfg.num_sensors >= 2 else 0x01,  # slots 0 and 1 only
     }
     for sensor in range(bench.n):
         printed[dev_addr_reg(sensor)] = 0x53 if sensor % 2 == 0 else 0x1D
@@ -445,6 +445,9 @@ async def device_addr_shadow_and_apply(dut):
         return [value for c, value in bench.restart_log if c == cycle]
 
     async def apply_and_check(expected_restart_mask, label):
+        """expected_restart_mask: the sensors whose address or table was written; those the
+        apply leaves disabled may restart or not (csr_model: RESTART_EITHER), the others must."""
+        required = expected_restart_mask & model.enable_shadow
         mark = len(bench.acks)
         log_mark = len(bench.dev_addr_log)
         await bench.write_apply()
@@ -457,8 +460,9 @@ async def device_addr_shadow_and_apply(dut):
         got = 0
         for value in pulses:
             got |= value
-        assert got == expected_restart_mask, (
-            f"{label}: restart_o {got:0{n}b} around the apply at {ack}, expected {expected_restart_mask:0{n}b}")
+        assert got & required == required and got & ~expected_restart_mask == 0, (
+            f"{label}: restart_o {got:0{n}b} around the apply at {ack}, expected {required:0{n}b}"
+            f" (and at most {expected_restart_mask:0{n}b})")
         changes = [c for c, _ in bench.dev_addr_log[log_mark:]]
         assert all(c in (ack, ack + 1) for c in changes), f"{label}: dev_addr_o changed at {changes}, apply at {ack}"
         return ack
