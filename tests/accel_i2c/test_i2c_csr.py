@@ -651,7 +651,7 @@ async def nack_and_bus_events(dut):
     # Reset clears counters and sticky bits.
     await bench.reset()
     await read_bus_registers(bench)
-    await bench.finish(min_reads=40, min_writes=12)
+    await bench.finish(min_reads=30 + 4 * bench.n, min_writes=12)
 
 
 @cocotb.test(timeout_time=us(40_000), timeout_unit="us")
@@ -887,14 +887,11 @@ def test_i2c_csr_glitch_above_255():
     run_config("wide_glitch", "i2c_csr_glitch_above_255", ["reset_values_and_access_types"])
 
 
-# Address space the build of the one-sensor top may take; the build that fails takes all it can get.
+# Address-space cap for the one-sensor build: Verilator 5.052 has failed on one-slot I2C builds
+# with --x-assign unique and --public-flat-rw, taking all the memory it could get.
 BUILD_MEMORY_LIMIT = 6 << 30
 
 
-@pytest.mark.xfail(strict=True, reason="Verilator 5.052 does not build tb_i2c_csr with NUM_SENSORS=1 under"
-                   " --x-assign unique together with --public-flat-rw (the cocotb build): it grows past 12 GB,"
-                   " or stops with an internal fault under a memory limit; without either option it builds,"
-                   " and so does the SPI tb_csr_cfg at NUM_SENSORS=1 with both")
 def test_i2c_csr_one_sensor():
     """One sensor (section 3's lower end): the map, the holes of slots 1 .. 7 and DEVICE_ADDR."""
     soft, hard = resource.getrlimit(resource.RLIMIT_AS)
