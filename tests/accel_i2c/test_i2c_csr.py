@@ -13,6 +13,8 @@ from __future__ import annotations
 
 import random
 import resource
+import shutil
+import subprocess
 import zlib
 from pathlib import Path
 
@@ -46,8 +48,8 @@ CONFIGS = {
     # The ends of section 3's ranges with two sensors.
     "limits": I2cCsrConfig(num_sensors=2, scl_low_cycles=80, scl_high_cycles=45, glitch_cycles=1,
                            watchdog_cycles=1, fifo_depth=2, stretch_limit=0xFFFF_FFFF),
-    # GLITCH_CYCLES above 255: legal in section 3 (>= 1), CONFIG shows its low 8 bits (section 6).
-    "wide_glitch": I2cCsrConfig(num_sensors=2, glitch_cycles=300),
+    # GLITCH_CYCLES at the top of section 3's range (1 .. 255, the CONFIG field's width).
+    "wide_glitch": I2cCsrConfig(num_sensors=2, glitch_cycles=255),
     # One sensor (section 3: 1 .. 8).
     "one": I2cCsrConfig(num_sensors=1),
 }
@@ -879,12 +881,35 @@ def test_i2c_csr_limits():
     run_config("limits", "i2c_csr_range_limits", ["reset_values_and_access_types", "slverr_whole_space"])
 
 
-@pytest.mark.xfail(strict=True, reason="ivory_csr stops elaboration for GLITCH_CYCLES above 255 in I2C mode"
-                   " (its CONFIG field check is the SPI one); doc/accel_i2c.rst section 3 allows >= 1 and"
-                   " section 6 shows the low 8 bits in CONFIG")
-def test_i2c_csr_glitch_above_255():
-    """GLITCH_CYCLES 300: CONFIG [31:24] shows 0x2C."""
-    run_config("wide_glitch", "i2c_csr_glitch_above_255", ["reset_values_and_access_types"])
+def test_i2c_csr_glitch_255():
+    """GLITCH_CYCLES 255, the top of section 3's range: CONFIG [31:24] shows 0xFF."""
+    run_config("wide_glitch", "i2c_csr_glitch_255", ["reset_values_and_access_types"])
+
+
+GLITCH_RANGE_MESSAGE = "CFG.glitch_cycles must be 1..255"
+
+
+@pytest.mark.parametrize("linter", ["verilator", "slang"])
+def test_i2c_top_glitch_256_refused(linter):
+    """GLITCH_CYCLES 256, beyond section 3's range, stops elaboration of the I2C top with the
+    range message; 255 lints clean, so the refusal is the range check's."""
+    tool = shutil.which(linter)
+    assert tool, f"{linter} not found on PATH: the range check cannot run"
+    wrapper = REPO_ROOT / "tests" / "accel_i2c" / "wrappers" / "tb_accel_i2c_cfg.sv"
+    file_list = REPO_ROOT / "rtl" / "accel_i2c" / "accel_i2c.f"
+    for glitch, refused in ((256, True), (255, False)):
+        if linter == "verilator":
+            command = [tool, "--lint-only", "-Wall", "--top-module", "tb_accel_i2c_cfg"]
+        else:
+            command = [tool, "-Werror", "--top", "tb_accel_i2c_cfg"]
+        command += ["-F", str(file_list), str(wrapper), f"-GGLITCH_CYCLES={glitch}"]
+        result = subprocess.run(command, capture_output=True, text=True, timeout=300, check=False)
+        output = result.stdout + result.stderr
+        if refused:
+            assert result.returncode != 0, f"{linter} accepted GLITCH_CYCLES {glitch}:\n{output}"
+            assert GLITCH_RANGE_MESSAGE in output, f"{linter} refused without the range message:\n{output}"
+        else:
+            assert result.returncode == 0, f"{linter} refused GLITCH_CYCLES {glitch}:\n{output}"
 
 
 # Address-space cap for the one-sensor build: Verilator 5.052 has failed on one-slot I2C builds
