@@ -208,21 +208,23 @@ PNR_RESULTS  = $(PNR_DIR)/results/$(PNR_PLATFORM)/$(PNR_DESIGN)/base
 # another, such as the synthesized $(PNR_RESULTS)/1_2_yosys.v.
 GL_NETLIST  ?= $(PNR_RESULTS)/6_final.v
 
-# Slack per corner, routing, DRC and cell figures of the finished layout; fails on any
-# negative slack, unrouted net or router DRC violation (flow/pnr_report.tcl and .py).
+# Slack per corner, port delays, routing, DRC and cell figures of the finished layout; fails
+# on any negative slack, check_setup finding, port without a delay, unrouted net or router DRC
+# violation (flow/pnr_report.tcl and .py). BUILD=<folder> reads the layout in <folder>/pnr.
+PNR_REPORT_LOG = $(PNR_DIR)/logs/$(PNR_PLATFORM)/$(PNR_DESIGN)/base/pnr_report.log
 pnr-report:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "error: FLOW_HOME must name OpenROAD-flow-scripts' flow folder" >&2; exit 1; }
 	@$(call need,openroad)
 	@test -f $(PNR_RESULTS)/6_final.odb || \
 	  { echo "error: no finished layout in $(PNR_RESULTS): run make pnr first" >&2; exit 1; }
-	rm -f $(PNR_DIR)/logs/$(PNR_PLATFORM)/$(PNR_DESIGN)/base/pnr_report.log
+	rm -f $(PNR_REPORT_LOG)
 	TMPDIR=/tmp $(MAKE) -s -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(PNR_DIR) RUN_SCRIPT=$(abspath flow/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report \
-	  run >/dev/null
+	  run >/dev/null || { tail -n 20 $(PNR_REPORT_LOG); exit 1; }
 	$(PYTHON) flow/pnr_report.py $(PNR_CONFIG) $(PNR_DIR)
 
-# Steady streaming of four sensors on the netlist, shortened to four data-ready periods.
+# Steady streaming of four sensors on the netlist for 64 data-ready periods, as the RTL test.
 gl-test:
 	@$(call need,iverilog)
 	TMPDIR=/tmp $(PYTHON) tests/accel_seq/gate/run_gl.py $(GL_NETLIST) gl_steady_streaming

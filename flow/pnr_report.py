@@ -3,9 +3,10 @@
 usage: pnr_report.py CONFIG_MK WORK_HOME
 
 Reads logs/<platform>/<design>/base/pnr_report.log (flow/pnr_report.tcl's output: slack per
-corner, routed nets, cell usage), 5_2_route.log and reports/.../5_route_drc.rpt (router DRC
-violations) and 6_report.json (the flow's final metrics). Prints the figures and exits 1 on a
-negative slack, an unrouted net, a DRC violation, or a file, line or figure it cannot read.
+corner, OpenSTA's check_setup, port delays, routed nets, cell usage), 5_2_route.log and
+reports/.../5_route_drc.rpt (router DRC violations) and 6_report.json (the flow's final
+metrics). Prints the figures and exits 1 on a negative slack, a check_setup finding, a port
+without a delay, an unrouted net, a DRC violation, or a file, line or figure it cannot read.
 """
 
 from __future__ import annotations
@@ -46,14 +47,30 @@ def main(argv: list[str]) -> int:
     if len(argv) != 3:
         print(__doc__.strip().splitlines()[2], file=sys.stderr)
         return 1
-    config = read(Path(argv[1]))
+    failures: list[str] = []
+    try:
+        report(Path(argv[1]), Path(argv[2]), failures)
+    except ReportError as error:
+        # What was found before the unreadable part is shown too.
+        failures.append(str(error))
+    if failures:
+        print("pnr-report: FAIL: " + "; ".join(failures))
+        return 1
+    print(
+        "pnr-report: PASS: no negative slack, every port delayed, check_setup clean, every net"
+        " routed, no router DRC violation"
+    )
+    return 0
+
+
+def report(config_path: Path, work: Path, failures: list[str]) -> None:
+    """Print the figures; append each failed sign-off check to failures."""
+    config = read(config_path)
     design = config_value(config, "DESIGN_NAME")
     platform = config_value(config, "PLATFORM")
     corners = config_value(config, "CORNERS").split()
-    work = Path(argv[2])
     logs = work / "logs" / platform / design / "base"
     reports = work / "reports" / platform / design / "base"
-    failures: list[str] = []
 
     print(f"pnr-report: {design} on {platform}, {work}")
     report_log = read(logs / "pnr_report.log")
@@ -71,6 +88,24 @@ def main(argv: list[str]) -> int:
             print(f"{corner:8}{check:8}{worst:18.4f}{total:22.4f}")
             if worst < 0 or total < 0:
                 failures.append(f"negative {check} slack at corner {corner}")
+
+    setup_clean = one(r"^pnr-report check_setup clean ([01])$", report_log, "check_setup")
+    print(f"OpenSTA check_setup: {'clean' if setup_clean.group(1) == '1' else 'issues found'}")
+    if setup_clean.group(1) != "1":
+        failures.append(
+            f"OpenSTA check_setup found unclocked, unconstrained or looped timing "
+            f"({reports / 'pnr_report_check_setup.rpt'})"
+        )
+    for direction in ("input", "output"):
+        ports = one(
+            rf"^pnr-report ports {direction} (\d+) without_delay (\d+)$",
+            report_log,
+            f"{direction} port delays",
+        )
+        total, missing = int(ports.group(1)), int(ports.group(2))
+        print(f"{direction} ports: {total}, {missing} without a delay")
+        if total == 0 or missing:
+            failures.append(f"{direction} ports without a delay")
 
     nets = one(
         r"^pnr-report nets routed (\d+) unrouted (\d+) design_is_routed (\d)$", report_log, "nets"
@@ -111,16 +146,6 @@ def main(argv: list[str]) -> int:
             elapsed += seconds
     print(f"flow run time: {elapsed / 60:.1f} min, summed over the stage logs")
 
-    if failures:
-        print("pnr-report: FAIL: " + "; ".join(failures))
-        return 1
-    print("pnr-report: PASS: every net routed, no router DRC violation, no negative slack")
-    return 0
-
 
 if __name__ == "__main__":
-    try:
-        sys.exit(main(sys.argv))
-    except ReportError as error:
-        print(f"pnr-report: FAIL: {error}", file=sys.stderr)
-        sys.exit(1)
+    sys.exit(main(sys.argv))

@@ -1,9 +1,12 @@
 # Final layout figures for flow/pnr_report.py: worst and total negative slack per corner from
-# OpenSTA on the extracted parasitics, routed and unrouted signal nets, and the cell usage.
+# OpenSTA on the extracted parasitics, its check_setup, the port delays, routed and unrouted
+# signal nets, and the cell usage.
 # Runs inside the flow's own set-up: make -f $FLOW_HOME/Makefile ... run RUN_SCRIPT=<this>.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
+# Sign-off times the reset pins too, whatever a stage's hook did to this setting.
+set ::sta_recovery_removal_checks_enabled 1
 
 set spef $::env(RESULTS_DIR)/6_final.spef
 if { ![file exists $spef] } {
@@ -18,6 +21,55 @@ foreach corner $::env(CORNERS) {
     set total [sta::format_time [sta::total_negative_slack_scene_cmd $scene $min_max] 4]
     puts "pnr-report slack $corner $check worst $worst total $total"
   }
+}
+
+# The worst path of each check per corner, in full, as evidence in the log.
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -fields {slew cap fanout} -digits 3
+  report_checks -path_delay min -corner $corner -fields {slew cap fanout} -digits 3
+}
+
+# OpenSTA's own checks: unclocked registers, unconstrained endpoints, inputs without a
+# delay, combinational loops. It returns 1 when it found none; the details go to a report.
+set setup_report $::env(REPORTS_DIR)/pnr_report_check_setup.rpt
+set setup_clean [check_setup -verbose > $setup_report]
+puts "pnr-report check_setup clean $setup_clean"
+
+# Every port but the clock needs an input or output delay. OpenSTA has no query for port
+# delays, so the constraints as loaded are written out and their port delays read back.
+set constraints $::env(REPORTS_DIR)/pnr_report_constraints.sdc
+write_sdc -no_timestamp $constraints
+set delayed {set_input_delay {} set_output_delay {}}
+set sdc_file [open $constraints r]
+foreach line [split [read $sdc_file] "\n"] {
+  if { [regexp {^(set_input_delay|set_output_delay) .*\[get_ports \{([^\}]+)\}\]$} $line \
+          -> command ports] } {
+    dict lappend delayed $command {*}$ports
+  }
+}
+close $sdc_file
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+foreach {direction command ports} [list input set_input_delay [all_inputs] \
+                                        output set_output_delay [all_outputs]] {
+  set missing 0
+  set total 0
+  foreach port $ports {
+    set name [get_full_name $port]
+    if { $name in $clock_ports } {
+      continue
+    }
+    incr total
+    if { $name ni [dict get $delayed $command] } {
+      incr missing
+      puts "pnr-report $direction port without delay $name"
+    }
+  }
+  puts "pnr-report ports $direction $total without_delay $missing"
 }
 
 # A signal net with two or more pins must have a wire; a net with one pin has nothing to route.
