@@ -1,8 +1,8 @@
 """Gate-level cocotb tests of the layout flow's ivory_accel_seq netlist on Icarus.
 
-gl_steady_streaming: the top-level steady-streaming test, shortened: four sensors at 3200 Hz
-for GL_PERIODS data-ready periods, every beat compared with the model, none lost. It uses the
-RTL bench, plants and model of tests/accel_seq unchanged.
+gl_steady_streaming: the top-level steady-streaming test (use case 1's acceptance run): four
+sensors at 3200 Hz for 64 data-ready periods, every beat compared with the model, none lost. It
+uses the RTL bench, plants and model of tests/accel_seq unchanged.
 gl_xstart: every net starts at X; after a reset every control output is 0 or 1.
 """
 
@@ -16,6 +16,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from test_top_streaming import (
     ODR_PERIOD_CYCLES,
+    STEADY_PERIODS,
     Bench,
     check_arrival_phases,
     check_no_loss,
@@ -26,8 +27,8 @@ from test_top_streaming import (
 )
 from top_bench import AXIL_INPUTS, CLK_NS, RESET_CYCLES
 
-# Data-ready periods per sensor of the shortened run (the RTL test runs 64).
-GL_PERIODS = 4
+# Data-ready periods per sensor: as many as the RTL test runs.
+GL_PERIODS = STEADY_PERIODS
 # Init of four sensors (eight transfers each) takes about 9,000 cycles; one more period of margin.
 GL_TIMEOUT_NS = (GL_PERIODS + 3) * ODR_PERIOD_CYCLES * CLK_NS
 
