@@ -23,7 +23,8 @@ export SYNTH_ARGS = -noabc
 # Sign-off corners: slow (1.08 V, 125 C) and fast (1.32 V, -40 C).
 export CORNERS = slow fast
 
-# At the expected size (about 2,500 flops) 40 % leaves room for buffering and routing.
+# The finished layout holds 26,129 cells (483,149 um^2), 5,033 of them flip-flops
+# (make pnr-report); at 40 % the router finishes with no violation.
 export CORE_UTILIZATION = 40
 # Repair every failing endpoint, not only the worst ones: no negative slack may remain.
 export TNS_END_PERCENT = 100
