@@ -1,110 +1,198 @@
 # ivory-accel
 
-SystemVerilog IP for a robot joint-controller chip on IHP SG13G2. The first block,
-`ivory_accel_seq`, is a real-time sequencer that runs up to eight ADXL345-class
-three-axis accelerometers over one shared 3-wire SPI bus (one nCS and one INT line per
-sensor) at one 50 MHz clock. It initializes each sensor and verifies every write by
-readback, qualifies the data-ready lines, reads each sample in one six-byte burst and
-streams time-stamped 128-bit AXI4-Stream beats. An AXI4-Lite port holds the
-configuration (applied only between transfers), status, counters and an interrupt.
+SystemVerilog IP for a robot joint-controller chip on IHP SG13G2, one 50 MHz clock per block.
+Each block is usable alone: its own package, file list, specification, tests and flow
+settings; the shared wrappers (`ivory_sync_cell`, `ivory_reset_sync`, `ivory_ram_1r1w`) are
+in `rtl/common/`.
 
-The specification is `doc/accel_seq.rst`: ports, configuration, SPI timing, the sensor
-controller, the scheduler, the beat layout, the register map, fault handling and the
-latency budget.
+| block | top | what it does | specification | state |
+| --- | --- | --- | --- | --- |
+| SPI accelerometer sequencer | `ivory_accel_seq` | up to eight ADXL345-class sensors on one 3-wire SPI bus (one nCS and one INT each): init with readback, data-ready qualification, one six-byte burst per sample, time-stamped 128-bit AXI4-Stream beats, AXI4-Lite configuration, per-sensor fault handling | `doc/accel_seq.rst` | version 1.0 (VERSION register 0x00010000) |
+| I2C accelerometer sequencer | `ivory_accel_i2c_seq` | the same sequencer on one I2C bus (Fast mode, open-drain SCL/SDA), with per-sensor device addresses, NACK handling, clock stretching and bus clear | `doc/accel_i2c.rst` | complete RTL, tested, laid out |
+| DS1626 thermometer controller | `ivory_temp3w` | one DS1626 on its 3-wire RST/CLK/DQ bus: EEPROM-sparing init with readback, periodic readings as 64-bit AXI4-Stream beats, alarms with hysteresis, AXI4-Lite registers | `doc/temp3w.rst` | complete RTL, tested, laid out |
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/common/` | wrappers shared with later blocks: `ivory_sync_cell`, `ivory_reset_sync`, `ivory_ram_1r1w` |
-| `rtl/accel_seq/` | the sequencer: package, units, top level `ivory_accel_seq`, file list `accel_seq.f` |
-| `tests/accel_seq/` | cocotb testbench: plant model of the sensors, bus monitor, sequencer model, unit and top-level tests, `wrappers/` with thin tops for non-default configurations |
-| `tests/cases/`, `tests/fixtures/` | test inputs written by the project / taken from elsewhere (none needed yet: every stimulus is generated from named seeds) |
-| `doc/` | specification (reStructuredText) |
-| `flow/accel_seq/` | OpenROAD-flow-scripts settings (`config.mk`), constraints (`constraint.sdc`), the elaboration check (`elab.tcl`) |
+| `rtl/common/` | wrappers shared by the blocks: synchronizer cell, reset synchronizer, 1R1W RAM |
+| `rtl/accel_seq/`, `rtl/accel_i2c/`, `rtl/temp3w/` | each block's package, units, top and file list (`*.f`); the I2C block reuses the SPI block's units (`doc/accel_i2c.rst`, section 11) |
+| `tests/common/` | `simrun.py`: builds and runs one cocotb module on Verilator |
+| `tests/accel_seq/`, `tests/accel_i2c/`, `tests/temp3w/` | cocotb testbenches: plant or target models of the parts, bus monitors, block models, unit and top-level tests, `wrappers/` with thin tops for other configurations; `formal/` SymbiYosys proofs; in `tests/accel_seq/` also `cover/` (coverage checkers, report, exclusions), `mutants/` (mutant table and runner) and `gate/` (gate-level runs of the flow's netlist) |
+| `tests/cases/`, `tests/fixtures/` | test inputs written by the project / taken from elsewhere (none needed: every stimulus is generated from named seeds) |
+| `doc/` | the specifications (reStructuredText) |
+| `flow/<block>/` | OpenROAD-flow-scripts settings (`config.mk`) and constraints (`constraint.sdc`); `flow/accel_seq/` also holds the elaboration check (`elab.tcl`) and the equivalence script (`equiv.tcl`); `flow/pnr_report.*` reads a finished layout's reports |
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, Python 3.11 with
-cocotb 2.1.0, cocotbext-axi 0.1.28, pytest and pytest-xdist (`tests/requirements.txt`),
-and sigrok-cli (Debian package) for the SPI trace decode. `.ci/run` installs the Python
-and Debian packages and runs the test command:
+Tools on the machine: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
+with Bitwuzla and ABC, eqy, Icarus Verilog (gate level), OpenROAD-flow-scripts (layout).
+`.ci/run` installs the rest (Python 3.11 packages of `tests/requirements.txt`: cocotb 2.1.0,
+cocotbext-axi 0.1.28, pytest, pytest-xdist; the Debian package sigrok-cli, which decodes the
+SPI and I2C traces) and runs the test command:
 
-    make lint elab test
-
-pytest-xdist runs the test files in parallel, one worker per core.
+    make lint elab test coverage formal mutants
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | `verilator --lint-only -Wall` and `slang -Werror` on the top and on every wrapper top, `verible-verilog-format --verify` on every SystemVerilog file, `verible-verilog-lint` on the RTL. Waivers are inline, each with its reason. |
-| `make elab` | Yosys reads the design from the file list and fails on any latch, combinational loop, undriven, multiply driven or initialized net (top and every wrapper top) |
-| `make test` | every cocotb test through pytest, in parallel; `TEST=name` selects by name |
-| `make pnr` | the stock OpenROAD flow for ihp-sg13g2 in `build/pnr` (not part of CI) |
+| `make lint` | `verilator --lint-only -Wall` and `slang -Werror` on every block's top and every wrapper top in each configuration the tests build, `verible-verilog-format --verify` on every SystemVerilog file, `verible-verilog-lint` on the RTL; waivers are inline, each with its reason |
+| `make elab` | Yosys reads each block as synthesis does and fails on any latch, combinational loop, undriven, multiply driven or initialized net |
+| `make test` | every cocotb test of the three blocks through pytest, one worker per core; `TEST=name` selects by name; the measured latencies are printed at the end |
+| `make coverage` | the SPI sequencer's whole suite with Verilator line, branch and user coverage, merged; fails below 90 % lines or branches in any unit or in total, or on a cover point not hit |
+| `make formal` | every `tests/*/formal/*.sby` in prove mode; a bounded, undecided or timed-out proof fails |
+| `make mutants` | the 30 deliberate test bugs of `tests/accel_seq/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make pnr BLOCK=<name>` | the stock OpenROAD flow on ihp-sg13g2 in `build/pnr` (not part of CI; about 100 minutes for the SPI sequencer on 8 shared cores) |
+| `make pnr-report` | setup and hold slack per corner, routing, DRC and cell figures of the finished layout; fails on a negative slack, an unrouted net, a DRC violation or a report it cannot read |
+| `make gl-test`, `make gl-xstart` | the flow's netlist in Icarus with the kit's cell models: four-sensor steady streaming against the model; start from X, every control output known after reset |
+| `make equiv-ref REF=<commit>` | Yosys proves the SPI sequencer of the working tree equivalent to that of an earlier revision |
 
 Every simulation is built with assertions on and a random initial state
-(`--x-initial unique --x-assign unique`, `+verilator+rand+reset+2`); seeds have
-readable names and are turned into numbers by CRC-32.
+(`--x-initial unique --x-assign unique`, `+verilator+rand+reset+2`); seeds have readable
+names and are turned into numbers by CRC-32. Every test has a cycle watchdog.
 
-## What works today
+## SPI accelerometer sequencer `ivory_accel_seq` (version 1.0)
 
-All units of the sequencer are complete RTL, wired into `ivory_accel_seq`, and run
-under self-checking cocotb tests (`make test`):
+### Tests (`make test`, `tests/accel_seq/`)
 
-| area | tests (tests/accel_seq/) | what is checked |
+| area | tests | what is checked |
 | --- | --- | --- |
-| SPI bit engine | `test_spi3w_engine.py` | reads and writes of 1 to 6 bytes to every sensor index (four- and eight-sensor builds), back-to-back transfers, all-ones and all-zeros data, exact nCS-low times, reset at random points and between the command byte and the turnaround, write transfers decoded by sigrok-cli |
-| qualifier and time base | `test_int_qualifier.py` | clock-aligned pulses of 1..7 cycles never qualify, 8 or more always do; asynchronous pulses; timestamps; GLITCH_CYCLES = 1 |
-| frame builder | `test_frame_builder.py` | axis assembly and sign extension, SUSPECT |
-| stream FIFO | `test_stream_fifo.py` | capacity, drop-newest, DROP on the next beat, random ready, depths 2, 16 and 32 |
-| scheduler | `test_scheduler.py` | DATA before MAINT, round-robin order and fairness, metadata captured at grant, apply rules, four and eight sensors |
-| register block | `test_csr.py` | every register's reset value and access, strobes, AW/W order, backpressure, SLVERR over the whole map, shadow and active copies around apply, status, counters, interrupt |
-| top: streaming | `test_top_streaming.py` | init sequence (also decoded by sigrok-cli), four sensors at 3200 Hz for 64 periods beat-exact with the model and none lost, latency, same-cycle INTs, INT high at init exit, glitches, one and eight sensors, backpressure |
-| top: registers | `test_top_registers.py` | identification and time base, range change while streaming without a torn frame, disable, re-enable, REINIT, shadow write during an init retry, APPLY during a transfer |
-| top: faults and reset | `test_top_faults.py` | stale sensor, stuck INT and polling, init retries and FAILED, floating SDIO, resets at 24 points of operation, the healthy sensors beat-exact meanwhile |
-| top: polling | `test_top_polling.py` | polling forced through MODE, POLL_PERIOD changes, a period longer than the watchdog |
+| SPI bit engine | `test_spi3w_engine.py` | reads and writes of 1 to 6 bytes to every sensor index, back-to-back transfers, exact nCS-low times, reset at random points and between the command byte and the turnaround, writes decoded by sigrok-cli |
+| qualifier, time base, reset | `test_int_qualifier.py`, `test_reset_sync.py` | pulses of 1..7 cycles never qualify, 8 or more always do; asynchronous pulses; timestamps; reset synchronizer release and bypass |
+| frame builder, FIFO | `test_frame_builder.py`, `test_stream_fifo.py` | axis assembly, SUSPECT; capacity, drop-newest, DROP on the next beat, random ready, depths 2, 16 and 32 |
+| scheduler | `test_scheduler.py`, `test_scheduler_aging.py` | DATA before MAINT, MAINT aging, round-robin order and bound, metadata captured at grant, apply rules |
+| sensor controller | `test_sensor_ctrl_poll_stale.py`, `test_poll_watchdog.py` | a poll read waiting past the watchdog goes stale and re-inits; the watchdog guards only poll reads |
+| register block | `test_csr.py` | every register's reset value and access, strobes, AW/W order, SLVERR over the whole map, shadow and active copies around apply, status, counters, interrupt |
+| top level | `test_top_streaming.py`, `test_top_registers.py`, `test_top_faults.py`, `test_top_polling.py`, `test_top_state_edges.py`, `test_top_latency_maint.py`, `test_top_maint_aging.py`, `test_top_timebase_wrap.py` | init (also decoded by sigrok-cli), four sensors at 3200 Hz for 64 periods beat-exact with the model, latency, same-cycle INTs, glitches, NUM_SENSORS 1 and 8, backpressure; registers while streaming; stale, stuck, init retries and FAILED, floating SDIO, resets at 24 points; polling; every controller state edge; latency with a maintenance access in flight; init under saturating polls; the time base's 2^32 wrap (a deposit in the bench) |
 
-Every top-level test runs the SPI bus monitor, which checks the timing table of the
-specification, SDIO contention and one nCS low at a time. Every test has a cycle
-watchdog. The RTL carries concurrent assertions on handshakes and invariants in every
-module, checked in all of these runs.
+Every top-level test runs the SPI bus monitor (the specification's timing table, SDIO
+contention, one nCS low at a time). INT edges and the plant's SDIO output land at a random
+phase inside the cycle and inside t_SDO.
 
-Not built yet: the `coverage`, `formal` and `mutants` targets. `make pnr` and a
-gate-level simulation have not been run on the design.
+### Measured figures
 
-## Measured figures
+| figure | measured | requirement | make target (test) |
+| --- | --- | --- | --- |
+| one sensor, INT pin rise to tvalid | 700 cycles | at most 760 | `make test` (`test_top_streaming.py::latency`) |
+| four sensors rising together, last tvalid | 2,791 cycles | at most 3,040 | `make test` (`test_top_streaming.py::latency`) |
+| eight sensors together (NUM_SENSORS = 8), last tvalid | 5,579 cycles | within 15,625 | `make test` (`test_top_streaming.py::latency_eight`) |
+| one sensor, a one-byte MAINT access in flight | 916 cycles | at most 976 (760 + the 216 cycles of the access, spec section 12) | `make test` (`test_top_latency_maint.py`) |
+| NUM_SENSORS = 8, four rising together while a fifth sensor's init access is on the bus | 3,007 cycles | at most 3,040 | `make test` (`test_top_latency_maint.py`) |
+| four sensors at 3200 Hz, 64 periods | 256 beats, none lost, each equal to the model | no loss | `make test` (`test_top_streaming.py`) |
+| coverage, lines | 97.3 % in total (840 of 863); lowest unit `ivory_spi3w_engine` 92.6 % | at least 90 % per unit and in total | `make coverage` |
+| coverage, branches | 98.6 % in total (274 of 278); lowest unit `ivory_sensor_ctrl` 95.7 % | at least 90 % per unit and in total | `make coverage` |
+| cover points | 109 of 109 hit (36 test-plan points, 73 in the RTL) | every one | `make coverage` |
+| formal proofs | 8 of 8 pass in prove mode: engine, stream FIFO (depths 16 and 2), scheduler, sensor controller (SPI and I2C configurations), register block (SPI and I2C maps) | all pass | `make formal` |
+| mutants | 29 of 30 killed by their tests, 1 proved equivalent by eqy, 0 waived | every one killed or at most two waived | `make mutants` |
+| layout, setup worst slack | slow corner +8.92 ns, fast corner +13.29 ns; total negative slack 0 at both | no negative slack at 50 MHz | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| layout, hold worst slack | slow corner +0.30 ns, fast corner +0.13 ns; total negative slack 0 at both | no negative slack | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| layout, routing | 25,939 signal nets routed, 0 unrouted, 0 router DRC violations; every port has a delay, OpenSTA check_setup clean | every net routed, no DRC violation | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| layout, size | 26,129 instances, 483,149 um^2 cell area, 5,033 flip-flops | -- | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| gate level, start from X | every control output (nCS, SCLK, SDIO and its enable, tvalid, tlast, the AXI4-Lite ready and valid outputs, irq_o) known in reset and for 2,000 cycles after it | all known | `make gl-xstart` (on the layout's `6_final.v`) |
+| gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the layout's `6_final.v` with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,542 s) | beats equal to the model | `make gl-test` |
 
-Measured by `make test` (`test_top_streaming.py`, tests `latency` and `latency_eight`),
-with the default configuration and the bus otherwise idle; the figures are printed at the
-end of `make test`:
+Per-unit coverage and the exclusions with their reasons are in the specification, section 14,
+and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone with an empty HOME
+took 14 min 21 s on the 8-core machine with a layout running beside it: `make test` 145
+pytest items in 7 min 9 s, `make formal` 8 proofs at 8 jobs (the longest 18 s), `make mutants`
+184 s at 8 jobs.
 
-| figure | measured | requirement |
+The layout figures are those of one `make pnr BLOCK=accel_seq` run (99 min of flow stages on
+the shared 8-core machine) on revision adf6266. The SPI sequencer's RTL has changed since
+only by the I2C block's generalisation of shared units behind parameters whose defaults keep
+the SPI behaviour; `make equiv-ref REF=adf6266` proves the flattened design of main equivalent
+to that revision (16,445 of 16,445 equivalence points), so the figures stand for main. The
+sample FIFO stores only the beat's 104 variable bits; the reserved fields are constants.
+
+## I2C accelerometer sequencer `ivory_accel_i2c_seq`
+
+The SPI sequencer's units (time base, qualifier, sensor controller, scheduler, frame
+builder, stream FIFO, register block) with the I2C bit engine `ivory_i2c_engine`. The
+sensor controller and the register block are generalised through parameters whose defaults
+give the SPI block bit for bit: `make equiv-ref REF=adf6266` proves the SPI sequencer on main
+equivalent to the revision its layout ran on (16,445 of 16,445 points). Beats are
+bit-identical to the SPI block's. SCL runs at 127 cycles per bit (393.7 kHz) with the default
+SCL_LOW_CYCLES 75 and SCL_HIGH_CYCLES 50; legal ranges L 75..115, Hc at least 45, L + Hc at
+least 125 (spec section 3). After reset only slots 0 and 1 are enabled (the ADXL345 offers
+two addresses, 0x53 and 0x1D); software enables slots 2..7 after writing their DEVICE_ADDR.
+
+### Tests (`make test`, `tests/accel_i2c/`)
+
+| area | tests | what is checked |
 | --- | --- | --- |
-| one sensor, INT pin rise to tvalid | 700 cycles | at most 760 |
-| four sensors rising together, last tvalid | 2,791 cycles | at most 3,040 |
-| eight sensors rising together (NUM_SENSORS = 8), last tvalid | 5,579 cycles | within 15,625 (one 3200 Hz period) |
-| four sensors at 3200 Hz, 64 periods | 256 beats, none lost | every beat equal to the model |
-| six-byte read, nCS low (`test_spi3w_engine.py`) | 684 cycles | 56 bits at 12 clocks plus lead and lag |
+| I2C bit engine | `test_i2c_engine.py`, `test_i2c_engine_faults.py`, `test_i2c_engine_timing.py`, `test_i2c_engine_review.py`, `test_i2c_bench.py` | every transfer shape, exact cycle counts, address and data NACK, clock stretching below and past STRETCH_LIMIT, bus clear after 1..9 clocks and its START and STOP, t_BUF, reset at random points, the sampling point, the ends of the legal ranges with 300 ns transitions, out-of-range configurations refused; the bus monitor checks the Fast-mode timing table on every transfer |
+| register block, I2C map | `test_i2c_csr.py` | every register's reset value and access, SLVERR over the whole map, DEVICE_ADDR shadow and active around apply, NACK, bus-clear and bus-stuck counters and IRQ bits, W1C, a random sequence; 1, 2 and 8 sensors, range ends |
+| top: streaming | `test_i2c_top_streaming.py` | init of two sensors (0x53, 0x1D) with readback, the init writes decoded by sigrok-cli; two sensors at 800 Hz for 64 periods beat-exact with the SPI sequencer's model, none lost; latency; glitches 1..7 never start a transfer, 8 or more always do; NUM_SENSORS 1 and 8 |
+| top: errors | `test_i2c_top_faults.py`, `test_i2c_top_faults_timing.py` | each error of spec section 5 on either slot (NACK on init and on a data read, SDA held low and the bus clear, SCL stretched past STRETCH_LIMIT, a short stretch, all-0xFF, stale, corrupted readback), reset during a read with the target left driving SDA, DEVICE_ADDR change and apply; the healthy sensor's beats exact meanwhile; also at L 115 / Hc 45 |
 
-A maintenance access already on the bus (up to 216 cycles) can delay a data read by that
-much; that case is not measured.
+### Measured figures
+
+| figure | measured | requirement | make target (test) |
+| --- | --- | --- | --- |
+| one sensor, INT pin rise to tvalid | 10,657 cycles | at most 10,800 | `make test` (`test_i2c_top_streaming.py::latency`) |
+| two sensors rising together, last tvalid | 21,377 cycles | at most 21,600 | `make test` (`test_i2c_top_streaming.py::latency`) |
+| two sensors at 800 Hz, 64 periods | 128 beats, none lost, each equal to the model | no loss | `make test` (`test_i2c_top_streaming.py`) |
+| formal: sensor controller in the I2C configuration, register block in the I2C map | pass (prove mode) | pass | `make formal` |
+| layout, setup / hold worst slack | slow +9.88 / +0.29 ns, fast +13.67 / +0.12 ns; total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
+| layout, routing and size | 18,633 signal nets routed, 0 unrouted, 0 router DRC violations; 18,750 instances, 358,124 um^2 cell area, 3,758 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
+
+The layout ran on revision 01b1787, whose RTL is main's (52 min of flow stages). No
+gate-level simulation of this block's netlist has been run.
+
+## DS1626 thermometer controller `ivory_temp3w`
+
+RST, CLK (1 MHz at the default CLK_DIV 50) and DQ, LSB first; init reads CONFIG, TH and TL
+and writes only what differs from the register block (the part keeps them in EEPROM),
+waits out the EEPROM write and reads back; then a reading every SAMPLE_CYCLES (750 ms),
+each followed by a configuration read that detects a lost setup. Every AC figure of the
+data sheet is met at the default CLK_DIV (spec section 4).
+
+### Tests (`make test`, `tests/temp3w/`)
+
+| area | tests | what is checked |
+| --- | --- | --- |
+| bit engine | `test_temp3w_engine.py` | every command and data length with random data, back to back and with idle time; all-ones and all-zeros data; reset at random points; each at CLK_DIV 50 and 30, with the bus monitor checking the data sheet's AC table on every transfer |
+| top level | `test_temp3w_top.py` | first init writes only what differs and a second reset writes nothing; 16 readings with timestamps exactly SAMPLE_CYCLES apart (scaled down in the bench) equal to the controller model; readback mismatch retries and FAILED; lost setup; floating DQ (SUSPECT); out-of-range readings (RANGE); alarms with hysteresis within 4 cycles of the reading's last bit; backpressure and DROP; resets at random points; the register map; apply only between transfers |
+
+### Figures
+
+| figure | measured | requirement | make target (test) |
+| --- | --- | --- | --- |
+| reading period | 16 readings, timestamps exactly SAMPLE_CYCLES apart (4,000 and 1,920 cycles in the two scaled builds), across the time base's 2^32 wrap | exactly SAMPLE_CYCLES | `make test` (`test_temp3w_top.py::sixteen_readings`) |
+| alarm output after a reading | R_19 + 3 cycles, asserted within 4 cycles of the reading's last rising CLK edge for every alarm change, both directions, with hysteresis | within 4 cycles | `make test` (`test_temp3w_top.py::alarms_with_hysteresis`) |
+| init after a second reset | no write transfer when CONFIG, TH and TL already match | EEPROM spared | `make test` (`test_temp3w_top.py::init_writes_only_what_differs`) |
+| layout, setup / hold worst slack | slow +11.48 / +0.18 ns, fast +14.24 / +0.07 ns; total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
+| layout, routing and size | 6,395 signal nets routed, 0 unrouted, 0 router DRC violations; 6,362 instances, 107,059 um^2 cell area, 1,059 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
+
+The layout ran on revision 03ba2c7, whose RTL is main's (22 min of flow stages). No
+gate-level simulation of this block's netlist has been run.
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| `coverage`, `formal`, `mutants` targets not built | they come once every unit runs at the top level, which it now does |
-| `make pnr` not run; no gate-level simulation | the flow settings and constraints are written and parse in the flow; no layout was attempted |
-| latency with a maintenance access in flight not measured | the single-sensor figure is measured with an idle bus only |
-| assertions can see the random power-up state at the first clock edge | the top-level benches (`top_bench.py`) write `clk_i` low at time 0, pull `rst_ni` low at 1 ns with `test_mode_i` held high until 2 ns so the internal reset falls at once, all before the first clock edge; a bench that starts the clock first can trip reset-gated assertions, e.g. in `ivory_timebase`, on some seeds |
-| top-level pin changes land a fixed 7 ns after a clock edge | the one-cycle uncertainty of an asynchronous INT edge is exercised only in the qualifier unit test |
-| the time base's 2^32 wrap is not simulated | it would take 86 s of simulated time; only the stamp's wrap near zero is covered |
-| the scheduler unit test drives a stand-in engine | the real engine is covered at the top level |
-| one fault scenario per fault, on one sensor | the fault tests inject each fault once per seed; exact timings of the first poll instant and the watchdog expiry are bounded, not pinned |
-| CONFIG reports only the low 8 bits of SCLK_DIV and GLITCH_CYCLES | the legal ranges of these fields have no upper limit |
-| flip-flop count about 5,100 at the default configuration (Yosys generic mapping) | the two init-table copies and the 16 x 128-bit sample FIFO, both in flops, account for most of it |
-
-## References
-
-- ADXL345 data sheet (Analog Devices): SPI section, SPI timing table, register map.
-- "FPGA ile ADXL345 Entegresinin Kontrolü" (3-wire SPI controller article): the
-  timing diagram of the 3-wire transfer, the default init writes and the axis assembly.
+| SPI: the default init table writes BW_RATE 0xFF (the requirements' table) and reads it back under mask 0xFF (the architecture's) | the ADXL345 register map shows BW_RATE bits 7:5 as zero, so a part that reads them as zero fails init with the default table (FAILED after four attempts); 0xFF also sets LOW_POWER (bit 4). The plant echoes every bit, so no test sees it. Software can write INIT_ENTRY2 with mask 0x1F and data 0x0F before APPLY |
+| SPI: SCLK_DIV 6 and 8 are legal but exceed the ADXL345's 5 MHz SCLK maximum | the legal range is the engine's; the specification (section 3) says so; the default 12 gives 4.17 MHz |
+| SPI: WATCHDOG_CYCLES is a build-time value | an ODR written below 1600 Hz into the init table makes a sensor in RUN go stale between samples |
+| SPI: the 8-sensor latency margin with maintenance in flight is 33 cycles | 3,007 of 3,040 |
+| SPI bench: a sample arriving during its own sensor's read makes INT low for less than a cycle | the plant then looks stuck to the block; the tests avoid that instant |
+| SPI bench: several cover points are hit only once | `drop_flag_delivered_c`, `tready_held_low_c`, `num_sensors_8_c`, `init_to_poll_c`, `stale_c`: a stimulus change can make `make coverage` fail |
+| coverage: the I2C-only branches and cover points of the shared units are not counted | `make coverage` runs the SPI sequencer's suite; no coverage target runs the I2C block |
+| mutants: the eqy proof of the equivalent mutant covers the default configuration only | |
+| a bench that starts the clock before pulling reset can trip reset-gated assertions at time 0 | the benches write clock and reset before the first edge |
+| Verilator 5.052 fails building the I2C block at NUM_SENSORS = 1 on a procedural loop writing word s of a one-element array from bit s of a vector | the register block uses generate loops there; a new loop of that form would bring the fault back (the N = 1 tests catch it) |
+| I2C: t_LOW at the lower range end L = 75 leaves 200 ns for the master's own SCL fall, not 300 ns | the default of 75 is the customer's figure; L 80 with Hc 45 keeps every transfer length |
+| I2C: t_BUF is counted from SDA seen high | a STOP rise that crosses the input threshold early and takes the full 300 ns leaves 1,240 ns at L 75 (1,300 needs L 78) |
+| I2C: no 50 ns spike filter on SCL and SDA | spec section 13 |
+| I2C: BUS_STUCK decision time and grants are estimated by the fault tests, not observed | the engine's response is not visible at the top |
+| I2C: error tests run one fixed seed per test and at N = 2 only | |
+| I2C: the eight-sensor test keeps BW_RATE 0x0D while the bench drives INT at 400 Hz | the target model ignores BW_RATE |
+| temp3w: EEPROM_WAIT_CYCLES and SAMPLE_CYCLES ranges allow values below tWR and tTC | the bench scales them down; a product build must keep the defaults or larger |
+| temp3w: the first reading comes at exactly tTC after Start Convert T | no margin beyond the data sheet's maximum |
+| temp3w: CLK_DIV 30 has 5 % margin on tCL and tCH | the legal minimum |
+| temp3w: a brown-out that keeps the EEPROM bits is not detected | the configuration read sees the same bits |
+| temp3w: the engine samples DQ at the edge that raises CLK | the hold relies on the part's output delay |
+| temp3w: a reset in the middle of a transfer violates tCRH | reset drops RST at once by design |
+| layout constraints set no output load, input drive or clock uncertainty | port timing is optimistic by that much; the worst setup path (AXI4-Lite address to the register block, +8.92 ns at the slow corner) leaves ample room, but the figures are for these constraints |
+| gate-level runs use zero-delay cell models and one seed | safe for this netlist, whose 5,033 flip-flops all sit four clock buffers deep; `make gl-test` takes 16 to 60 minutes |
+| gate-level and X-start runs exist for the SPI sequencer only | the I2C and thermometer layouts pass `make pnr-report`; their netlists have not been simulated |
+| the AXI4-Lite slave structure and the stream FIFO are written twice (SPI and thermometer blocks) | a shared unit in `rtl/common/` would change the released SPI block's files; not done |
