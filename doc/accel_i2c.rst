@@ -615,8 +615,8 @@ axis assembly). FORMAT is the verified DATA_FORMAT, 0x0F with the default table.
 
 Default configuration, no clock stretching, bus otherwise idle. The fixed parts are the SPI
 block's (doc/accel_seq.rst, section 12): 10 cycles from the pin to the qualify pulse, about
-3 from there to the accepting edge, about 4 from the response to tvalid. Figures here are
-computed from section 4.4, not measured. The top's adapter between scheduler and engine
+3 from there to the accepting edge, about 4 from the response to tvalid. The budget column is
+computed from section 4.4; the measured figures follow the table. The top's adapter between scheduler and engine
 (section 11) adds no cycle: the device address and the frame gate are combinational from
 flops.
 
@@ -629,6 +629,12 @@ tvalid                                                 + 4 = 21,379
 two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,641 + 80) / 62,500
                                                        = 34 %
 =======================================  ============  ======================================
+
+Measured by ``make test`` (``tests/accel_i2c/test_i2c_top_streaming.py``, test ``latency``,
+five rounds per case, from the cycle in which the INT rise reached the pin to the first cycle
+of tvalid with tready high): one sensor 10,657 cycles (limit 10,800), two sensors rising
+together 21,377 cycles for the last tvalid (limit 21,600). ``make test`` prints them at its
+end.
 
 The 78 + 2 is t_BUF and the scheduler's hand-off between two reads. A maintenance access
 already on the bus (up to 4,926 + 80 cycles for an init readback) can delay a data read by

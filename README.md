@@ -48,7 +48,7 @@ SPI and I2C traces) and runs the test command:
 
 Every simulation is built with assertions on and a random initial state
 (`--x-initial unique --x-assign unique`, `+verilator+rand+reset+2`); seeds have readable
-names and are turned into numbers by CRC-32. Every test has a cycle watchdog.
+names and are turned into numbers by CRC-32. Every simulation has a cycle watchdog.
 
 ## SPI accelerometer sequencer `ivory_accel_seq` (version 1.0)
 
