@@ -667,8 +667,8 @@ property never hit or never built, and on a run without a coverage file. Code in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
 configuration builds has no coverage points at all and so does not show in the figures.
 
-Measured by ``make coverage COV_PYTEST_ARGS="-n 4"`` (53 tests, 47 simulation runs merged,
-347 s):
+Measured by ``make coverage`` (53 tests, 47 simulation runs merged, 177 s for the tests on
+8 workers):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
@@ -677,14 +677,14 @@ unit                                   lines            branches
 ``ivory_frame_builder``                26/26 100.0 %    4/4 100.0 %
 ``ivory_int_qualifier``                23/23 100.0 %    8/8 100.0 %
 ``ivory_scheduler``                    75/75 100.0 %    20/20 100.0 %
-``ivory_sensor_ctrl``                  244/260 93.8 %   66/69 95.7 %
+``ivory_sensor_ctrl``                  245/251 97.6 %   68/69 98.6 %
 ``ivory_spi3w_engine``                 87/94 92.6 %     34/35 97.1 %
 ``ivory_stream_fifo``                  85/85 100.0 %    22/22 100.0 %
 ``ivory_timebase``                     7/7 100.0 %      2/2 100.0 %
 ``ivory_ram_1r1w`` (common)            6/6 100.0 %      4/4 100.0 %
 ``ivory_reset_sync`` (common)          1/1 100.0 %      2/2 100.0 %
 ``ivory_sync_cell`` (common)           7/7 100.0 %      2/2 100.0 %
-total                                  840/863 97.3 %   274/278 98.6 %
+total                                  841/854 98.5 %   276/278 99.3 %
 =====================================  ===============  ===============
 
 The package and ``ivory_accel_seq`` (wiring only) have no points. Every cover property was
@@ -692,9 +692,9 @@ hit: the 36 of the checkers (test plan above) and the 73 of the RTL's assertion 
 (the controller's and the register block's I2C-only checks are left out, exclusions.txt).
 Not hit, and counted: the engine's default state arm (seven lines, one case item), which
 only an upset state register reaches; the controller's POLL_PERIOD = 0 arm (``?:``), which
-section 10 does not define and no test writes; and the controller's branches for I2C
-response errors (14 lines, two branch arms) with the SPI build's ``done_error`` function,
-which no SPI build runs (parameter ``I2C`` is 0 in all of them).
+no test writes; and the controller's restarts after an I2C response error in RUN and POLL
+(four lines) with the SPI build's ``done_error`` function (two lines), which no SPI build
+runs (parameter ``I2C`` is 0 in all of them).
 
 14.1 Formal properties
 ----------------------

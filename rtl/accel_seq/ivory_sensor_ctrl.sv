@@ -174,6 +174,10 @@ module ivory_sensor_ctrl
   logic sample_event;
   logic [TimeW-1:0] sample_event_time;
   logic sample_event_polled;
+  // The transfer that done_i ends failed on the bus (I2C only; an SPI response has no error).
+  logic bus_error;
+  // The init write or readback that done_i ends is a failed attempt.
+  logic attempt_failed;
 
   assign streaming = (state_q == SensRun) || (state_q == SensPoll);
   // In RUN and POLL every transfer this controller owns is a sample read.
@@ -181,8 +185,8 @@ module ivory_sensor_ctrl
 
   // The SPI and I2C builds differ only inside generate branches and in procedural branches
   // guarded by the parameter I2C, so the SPI build elaborates to the same logic as before the
-  // I2C generalisation (doc/accel_i2c.rst, section 11). Both branches share one label, so the
-  // procedural code calls gen_response.done_error() in either build.
+  // I2C generalisation (doc/accel_i2c.rst, section 11). Both branches share one label, so
+  // bus_error calls gen_response.done_error() in either build.
   if (I2C) begin : gen_response
     // The transfer that done_i ends failed on the bus (NACK or stuck bus). done_i comes only
     // to the owner of the transfer.
@@ -197,6 +201,10 @@ module ivory_sensor_ctrl
     endfunction
     assign readback_match = (rdata_i[0] & entry_mask_q) == (entry_data_q & entry_mask_q);
   end
+  assign bus_error = I2C && gen_response.done_error();
+  // A readback that differs under the entry's mask, or with I2C a write or readback that failed
+  // on the bus (doc/accel_i2c.rst, section 8).
+  assign attempt_failed = bus_error || (readback_q && !readback_match);
   assign watchdog_feed = (state_q == SensRun && qualify_i) || (state_q == SensPoll && data_done);
   // In RUN the watchdog measures the time between data-ready pulses. In POLL the reads are
   // timed by the controller itself, so it guards only a poll read that does not complete: a
@@ -310,9 +318,7 @@ module ivory_sensor_ctrl
               end
             end
           end else if (done_i && outstanding_q) begin
-            if (I2C && gen_response.done_error()) begin
-              // An init write or readback that failed on the bus is a failed attempt, as a
-              // readback mismatch (doc/accel_i2c.rst, section 8).
+            if (attempt_failed) begin
               if (attempts_q + AttemptW'(1) >= AttemptLimit) begin
                 attempts_d = AttemptLimit;
                 state_d = SensFailed;
@@ -326,20 +332,11 @@ module ivory_sensor_ctrl
             end else if (!readback_q) begin
               readback_d = 1'b1;
               pending_d  = 1'b1;
-            end else if (readback_match) begin
+            end else begin
               if (entry_addr_q == AdxlDataFormat) begin
                 format_d = entry_data_q;
               end
               entry_d = entry_q + EntryW'(1);
-              readback_d = 1'b0;
-              scan_d = 1'b1;
-            end else if (attempts_q + AttemptW'(1) >= AttemptLimit) begin
-              attempts_d = AttemptLimit;
-              state_d = SensFailed;
-              event_d.failed = 1'b1;
-            end else begin
-              attempts_d = attempts_q + AttemptW'(1);
-              entry_d = EntryFirst;
               readback_d = 1'b0;
               scan_d = 1'b1;
             end
@@ -349,7 +346,7 @@ module ivory_sensor_ctrl
           if (watchdog_expired) begin
             event_d.stale = 1'b1;
             start_init = 1'b1;
-          end else if (I2C && data_done && gen_response.done_error()) begin
+          end else if (data_done && bus_error) begin
             // A sample read that failed on the bus gives no frame (the top drops it) and init
             // starts again: the part may have lost power or its configuration.
             start_init = 1'b1;
@@ -369,7 +366,7 @@ module ivory_sensor_ctrl
           if (watchdog_expired) begin
             event_d.stale = 1'b1;
             start_init = 1'b1;
-          end else if (I2C && data_done && gen_response.done_error()) begin
+          end else if (data_done && bus_error) begin
             start_init = 1'b1;
           end else begin
             if (poll_expired) begin

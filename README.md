@@ -78,8 +78,8 @@ phase inside the cycle and inside t_SDO.
 | one sensor, a one-byte MAINT access in flight | 916 cycles | at most 976 (760 + the 216 cycles of the access, spec section 12) | `make test` (`test_top_latency_maint.py`) |
 | NUM_SENSORS = 8, four rising together while a fifth sensor's init access is on the bus | 3,007 cycles | at most 3,040 | `make test` (`test_top_latency_maint.py`) |
 | four sensors at 3200 Hz, 64 periods | 256 beats, none lost, each equal to the model | no loss | `make test` (`test_top_streaming.py`) |
-| coverage, lines | 97.3 % in total (840 of 863); lowest unit `ivory_spi3w_engine` 92.6 % | at least 90 % per unit and in total | `make coverage` |
-| coverage, branches | 98.6 % in total (274 of 278); lowest unit `ivory_sensor_ctrl` 95.7 % | at least 90 % per unit and in total | `make coverage` |
+| coverage, lines | 98.5 % in total (841 of 854); lowest unit `ivory_spi3w_engine` 92.6 % | at least 90 % per unit and in total | `make coverage` |
+| coverage, branches | 99.3 % in total (276 of 278); lowest unit `ivory_spi3w_engine` 97.1 % | at least 90 % per unit and in total | `make coverage` |
 | cover points | 109 of 109 hit (36 test-plan points, 73 in the RTL) | every one | `make coverage` |
 | formal proofs | 8 of 8 pass in prove mode: engine, stream FIFO (depths 16 and 2), scheduler, sensor controller (SPI and I2C configurations), register block (SPI and I2C maps) | all pass | `make formal` |
 | mutants | 29 of 30 killed by their tests, 1 proved equivalent by eqy, 0 waived | every one killed or at most two waived | `make mutants` |
