@@ -135,7 +135,10 @@ two addresses, 0x53 and 0x1D); software enables slots 2..7 after writing their D
 | layout, setup / hold worst slack | slow +9.88 / +0.29 ns, fast +13.67 / +0.12 ns; total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
 | layout, routing and size | 18,633 signal nets routed, 0 unrouted, 0 router DRC violations; 18,750 instances, 358,124 um^2 cell area, 3,758 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
 
-The layout ran on revision 01b1787, whose RTL is main's (52 min of flow stages). No
+The layout ran on revision 01b1787 (52 min of flow stages). The sensor controller was
+simplified since; `flow/accel_seq/equiv.tcl`, run with `EQUIV_TOP=ivory_accel_i2c_seq` and the
+two revisions' I2C file lists (`make equiv-ref` covers the SPI top only), proves main's I2C top
+equivalent to that revision (11,879 of 11,879 points). No
 gate-level simulation of this block's netlist has been run.
 
 ## DS1626 thermometer controller `ivory_temp3w`
