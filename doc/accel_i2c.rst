@@ -83,9 +83,9 @@ parameter ``CFG``. Out-of-range values stop elaboration.
 field                  default   legal range             meaning
 =====================  ========  ======================  =======================================
 ``num_sensors``        2         1 .. 8                  sensor slots on the bus
-``scl_low_cycles``     75        75 .. 115               L: SCL low phase (1.5 us)
-``scl_high_cycles``    50        >= 45                   Hc: SCL high phase, counted from SCL
-                                                         seen high (1.0 us)
+``scl_low_cycles``     80        80 .. 115               L: SCL low phase (1.6 us)
+``scl_high_cycles``    45        >= 45                   Hc: SCL high phase, counted from SCL
+                                                         seen high (0.9 us)
 (both)                           L + Hc >= 125           SCL period at least 2.5 us (400 kHz)
 ``glitch_cycles``      8         1 .. 255                high samples that qualify INT (160 ns)
 ``watchdog_cycles``    125,000   >= 1                    two 800 Hz periods without data-ready
@@ -101,8 +101,8 @@ for the line transitions (section 4.6 has the margins):
 ==============  ======================================================================
 limit           why
 ==============  ======================================================================
-L >= 75         t_LOW 1.3 us (65 cycles) counted between the master's own SCL edges,
-                with 200 ns for its own SCL fall; 75 is the default
+L >= 80         t_LOW 1.3 us (65 cycles) counted between the master's own SCL edges,
+                with 300 ns (15 cycles) for its own SCL fall, the Fast-mode maximum
 L <= 115        t_VD;DAT 0.9 us: SDA changes Q + 2 = floor(L / 4) + 2 cycles after
                 SCL falls, plus a 300 ns transition: at most 30 cycles + 300 ns
 Hc >= 45        t_HD;STA 0.6 us with a 300 ns SDA fall (START and Sr); t_HIGH,
@@ -116,7 +116,7 @@ range ends (``tests/accel_i2c/test_i2c_engine_review.py``).
 
 Named constants in the package: ``SyncStages`` = 2 (from the SPI package), ``I2cAddrW`` = 7,
 ``MaxAckBytes`` = 8, ``PollPeriodDefaultI2c`` = 62,500 cycles (800 Hz),
-``StuckWindowCycles`` = 12. The reused SPI units take the SPI configuration struct; the I2C
+``StuckWindowCycles`` = 50 (section 8). The reused SPI units take the SPI configuration struct; the I2C
 top derives one from ``CFG`` (section 11).
 
 4. The I2C bus and the bit engine
@@ -600,9 +600,14 @@ discards. A failed sample read in the cycle in which the watchdog expires counts
 watchdog's: stale event and init. ``done_err_q`` holds from one response to the next; the
 controllers read it only with ``done_i``.
 
-The stuck-INT window after a completed read is ``StuckWindowCycles`` (12) cycles, the SPI
-block's 2H at its default. The ADXL345 clears DATA_READY when the data registers are read,
-so INT has fallen by the STOP.
+The stuck-INT window after a completed read is ``StuckWindowCycles`` (50) cycles, counted
+as in the SPI block (doc/accel_seq.rst, section 6: the cycles after the response, with the
+re-read rule). The response comes as the master releases SDA for the STOP, and a target
+clears data-ready only when it sees the STOP on the wire, so the window covers an SDA rise
+of up to 300 ns (15 cycles, the Fast-mode maximum), the target's INT fall and the INT
+synchronizer (2 cycles), and leaves 33 cycles (660 ns) for the target to drop INT after it
+saw the STOP. A target slower than that makes a sample read twice: the second read's
+window finds INT low and the sensor stays in RUN.
 
 9. Sample beat
 ==============

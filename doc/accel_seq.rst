@@ -298,9 +298,22 @@ Details:
   the reads itself, so the watchdog runs only while a poll read is pending or on the bus and
   is restarted by each completed poll read: a POLL_PERIOD longer than ``watchdog_cycles``
   polls normally.
-- Stuck: after a completed DATA read in RUN, if the synchronized INT is high in every
-  cycle of a window of 2H (``sclk_div``) cycles after the response, the stuck event is
-  raised and the sensor enters POLL. It returns to RUN once INT is seen low for
+- Stuck window: after a completed DATA read in RUN, the window is the 2H (``sclk_div``)
+  cycles that follow the cycle of the response (``done_i`` in cycle d: cycles d + 1 ..
+  d + 2H). INT high in every cycle of it (the synchronized level) has two causes: a stuck
+  line, or a sample that the part took during the burst. The ADXL345 holds its data
+  registers during a burst and loads a sample that arrived meanwhile as the burst ends, so
+  DATA_READY is set again as the read clears it and INT stays high, or drops for less than
+  a cycle, which the synchronizer cannot see.
+- Re-read: the first window that ends with INT high is taken as a new data-ready. In its
+  last cycle (d + 2H) a DATA read becomes pending with the time base of that cycle as
+  TIME; it carries no flag of its own (not POLLED; OVERRUN, FIRST and the sequence number
+  follow the rules above). A window in which INT is seen low in any cycle, an entry into
+  RUN or POLL and a start of INIT clear the re-read mark.
+- Stuck: a window that ends with INT high while the re-read mark is set (the read before
+  it was itself followed by a window with INT high throughout) raises the stuck event and
+  the sensor enters POLL: a stuck line stays high, where a sample that landed in the first
+  read was cleared by the second. It returns to RUN once INT is seen low for
   ``glitch_cycles`` consecutive cycles (unless MODE forces polling).
 - POLL: the poll timer first expires POLL_PERIOD cycles after entering POLL and then every
   POLL_PERIOD cycles. Each expiry makes a read pending with POLLED and the current
@@ -418,7 +431,7 @@ Global registers:
 offset  name            access  reset         fields
 ======  ==============  ======  ============  ================================================
 0x000   ID              RO      0x41435351    "ACSQ"
-0x004   VERSION         RO      0x00010000    [31:16] major, [15:0] minor
+0x004   VERSION         RO      0x00010001    [31:16] major, [15:0] minor (1.1)
 0x008   CONFIG          RO      from CFG      [3:0] NUM_SENSORS, [15:8] FIFO_DEPTH,
                                               [23:16] SCLK_DIV, [31:24] GLITCH_CYCLES
                                               (each whole: section 3's ranges fit)
@@ -442,11 +455,11 @@ Per-sensor registers at 0x100 + 0x40 x s, s < N:
 ======  ===============  ======  ============  ===============================================
 offset  name             access  reset         fields
 ======  ===============  ======  ============  ===============================================
-0x00    INIT_ENTRY0      RW(s)   0x8031FF4F    [31] ENABLE, [21:16] ADDR, [15:8] MASK,
-                                               [7:0] DATA: DATA_FORMAT = 0x4F
-0x04    INIT_ENTRY1      RW(s)   0x802DFF08    POWER_CTL = 0x08
-0x08    INIT_ENTRY2      RW(s)   0x802CFFFF    BW_RATE = 0xFF
-0x0C    INIT_ENTRY3      RW(s)   0x802EFF80    INT_ENABLE = 0x80
+0x00    INIT_ENTRY0      RW(s)   0x8031EF4F    [31] ENABLE, [21:16] ADDR, [15:8] MASK,
+                                               [7:0] DATA: DATA_FORMAT = 0x4F, mask 0xEF
+0x04    INIT_ENTRY1      RW(s)   0x802D3F08    POWER_CTL = 0x08, mask 0x3F
+0x08    INIT_ENTRY2      RW(s)   0x802C1FFF    BW_RATE = 0xFF, mask 0x1F
+0x0C    INIT_ENTRY3      RW(s)   0x802EFF80    INT_ENABLE = 0x80, mask 0xFF
 0x10    INIT_ENTRY4..7   RW(s)   0             unused entries (0x10, 0x14, 0x18, 0x1C)
 0x20    POLL_PERIOD      RW(s)   15625         [23:0] cycles between polls
 0x24    STATUS           RO/W1C  0             [2:0] STATE, [4] STALE, [5] STUCK,
@@ -457,6 +470,11 @@ offset  name             access  reset         fields
 0x30    DROPS            RO      0             this sensor's frames dropped (wraps)
 0x34    WATCHDOG_EVENTS  RO      0             stale events (wraps)
 ======  ===============  ======  ============  ===============================================
+
+The reset masks are the bits each register implements in the ADXL345 register map (the
+data sheet's register definitions: DATA_FORMAT bit 4, POWER_CTL bits 7:6 and BW_RATE bits
+7:5 read zero). A part returns zero there, so BW_RATE written 0xFF reads back 0x1F and
+passes the compare; the data values are the customer's table.
 
 RW(s) registers are shadows: they read back what was written, and take effect at the
 next apply. Counters are 32 bits wide and wrap. Bits above the field widths read zero. STATE encoding: 0 DISABLED, 1 INIT,
@@ -479,7 +497,9 @@ fault                           detection                       action
 ==============================  ==============================  ===============================
 no data-ready for               watchdog in RUN (section 6)     STALE sticky, IRQ, counted,
 ``watchdog_cycles``                                             init again, FIRST
-INT high after a read           2H window after the response    STUCK sticky, IRQ, POLL until
+INT high after a read           2H window after the response    first time: the sample is read
+                                (section 6)                     again; after that re-read too:
+                                                                STUCK sticky, IRQ, POLL until
                                                                 INT low ``glitch_cycles``
 init readback mismatch          compare under mask              table again; fourth failed
                                                                 attempt: FAILED sticky, IRQ
