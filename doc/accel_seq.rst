@@ -162,9 +162,10 @@ lag         H                      after the last bit's high phase (2H after the
 gap         2H                     every nCS high before the next transfer may start
 ==========  =====================  =====================================================
 
-A six-byte read holds nCS low for H + 56 x 2H + H = 684 cycles (13.68 us); with the gap
-one sample read occupies the bus for 696 cycles. A one-byte access holds nCS low for
-H + 16 x 2H + H = 204 cycles, 216 with the gap.
+A six-byte read holds nCS low for H + 56 x 2H + H = 684 cycles (13.68 us); at the top level
+one sample read occupies the bus for 697 cycles (the gap 2H and the scheduler's hand-off
+cycle, section 9). A one-byte access holds nCS low for H + 16 x 2H + H = 204 cycles, 217 at
+the top level.
 
 Sensor figures met (ADXL345 data sheet, SPI timing table), at the default configuration:
 
@@ -205,12 +206,14 @@ is set; reads before that see the pull-up, 0xFF.
 The engine accepts one request (``spi_req_t``: sensor, read, address, 1..6 bytes, write
 bytes) with a valid/ready handshake. ``req_ready_o`` is high only when the engine is idle
 and the gap is over, so an accepted request starts at once: nCS falls at the clock edge
-that accepts it. After reset the engine starts in the gap, so the first request is taken
-2H cycles after the internal reset releases; t_CS,DIS then holds even when the reset cut a
-transfer short. The request is held stable by the requester while valid and not ready.
-At the clock edge at which nCS rises the engine issues one response (``spi_rsp_t``:
-sensor, read, read bytes, byte 0 first received) with a one-cycle ``rsp_valid_o``.
-A transfer ends only by finishing, or by reset.
+that accepts it. After reset the engine starts in the gap, so it takes its first request
+2H cycles after the internal reset releases at the earliest; at the top level nCS first
+falls 2H + 1 cycles after it (the scheduler's hand-off cycle, section 9: nCS first low in
+the cycle in which ``timebase_o`` is 2H + 1, 13 at the default configuration). t_CS,DIS
+then holds even when the reset cut a transfer short. The request is held stable by the
+requester while valid and not ready. At the clock edge at which nCS rises the engine
+issues one response (``spi_rsp_t``: sensor, read, read bytes, byte 0 first received) with
+a one-cycle ``rsp_valid_o``. A transfer ends only by finishing, or by reset.
 
 4.5 Reset
 ---------
@@ -238,7 +241,8 @@ rises, through the reset synchronizer) and increments by one every cycle, wrappi
   uncertain by one cycle at each edge.
 - ``timestamp_o`` holds, from the qualify pulse on, the stamp latched with the first high
   sample of the run that qualified: the value ``timebase_o`` had in the cycle in which the
-  pin rose. Runs that do not qualify leave it unchanged.
+  pin rose; a pin already high when the internal reset releases is stamped 0. Runs that do
+  not qualify leave it unchanged.
 - ``level_o`` is the qualified level: high from the qualify pulse until the first low
   synchronizer sample. ADXL345 data-ready is a level that stays high until the data
   registers are read, so a sensor whose INT is already high when it starts streaming is
@@ -285,7 +289,8 @@ Details:
 - FORMAT is the data of the last entry with address DATA_FORMAT (0x31) that was written
   and verified; it goes into every beat of that sensor.
 - The sequence number (8 bits, wrapping) increments when a DATA read is granted, so it
-  counts every sample read, also the ones later dropped at the FIFO.
+  counts every sample read, also the ones later dropped at the FIFO; the first frame after
+  reset carries 0; init does not restart the count.
 - On entering RUN, if the qualified level is already high, the sensor requests a read at
   once with the qualifier's held timestamp (the last init write enables data-ready, and
   INT then stays high until read).
@@ -318,9 +323,11 @@ Details:
 - POLL: the poll timer first expires POLL_PERIOD cycles after entering POLL and then every
   POLL_PERIOD cycles. Each expiry makes a read pending with POLLED and the current
   ``timebase_o`` value as timestamp; an expiry while a read is still pending sets OVERRUN.
-  A POLL_PERIOD of 0 acts as 1 (a timer of zero cycles cannot expire).
-- A restart (REINIT, or an apply that changed the sensor's table or enabled it) goes to
-  INIT at entry 0 with a fresh attempt count, from any state, when the sensor is enabled.
+  A POLL_PERIOD of 0 acts as 1 (a timer of zero cycles cannot expire). A POLL_PERIOD
+  applied while the sensor polls takes effect at the next expiry.
+- A restart (REINIT; an apply that enabled the sensor; or an apply after a write to the
+  sensor's table, any write with a WSTRB bit set, also one that leaves the value as it was)
+  goes to INIT at entry 0 with a fresh attempt count, from any state, when the sensor is enabled.
   A restart that arrives while a transfer of this sensor is granted waits for that
   transfer's response, whose data the controller discards (a granted DATA read still
   produces its frame).
@@ -396,7 +403,7 @@ pending DATA request waits for more than N-1 other DATA grants and at most one M
 grant (below).
 
 Interrupt-driven reads alone cannot fill the bus: eight sensors at 3200 Hz use
-8 x 696 / 15,625 = 36 % of it. Timed polling can: a POLL_PERIOD shorter than the bus needs
+8 x 697 / 15,625 = 36 % of it. Timed polling can: a POLL_PERIOD shorter than the bus needs
 keeps a DATA request pending at every grant, and strict DATA-first would then hold an init
 or readback access back for ever. So MAINT is aged: once a MAINT request has waited
 15,625 cycles (one 3200 Hz period, ``MaintAgeDefault``) the next grant goes to MAINT
@@ -521,23 +528,24 @@ target (customer requirement)               limit         budget at the default 
 ==========================================  ============  ==================================
 one sensor, INT pin rise to tvalid          760 cycles    10 qualify + about 3 grant + 684
                                                           + about 4 frame and FIFO: ~701
-four sensors rising together, last tvalid   3,040 cycles  ~13 + 3 x 696 + 684 + 4: ~2,790
-eight sensors together, all served          15,625        ~13 + 7 x 696 + 688: ~5,570
-four sensors, 3200 Hz, 64 periods           no loss       bus load 4 x 696 / 15,625 = 18 %
+four sensors rising together, last tvalid   3,040 cycles  ~13 + 3 x 697 + 684 + 4: ~2,792
+eight sensors together, all served          15,625        ~13 + 7 x 697 + 688: ~5,580
+four sensors, 3200 Hz, 64 periods           no loss       bus load 4 x 697 / 15,625 = 18 %
 ==========================================  ============  ==================================
 
 The single-sensor figure holds with the bus otherwise idle. The scheduler does not preempt
 (section 9), so a data-ready that qualifies in the cycle of a MAINT grant or later waits for
 that whole access: a one-byte init write or readback holds nCS low for H + 16 x 2H + H = 204
-cycles and the gap 2H = 12 follows (section 4.2). The worst case with maintenance in flight is
-therefore the figure without it plus 216 cycles:
+cycles and the bus for 217 from its grant (section 4.2). A read whose data-ready qualifies in
+the grant's cycle is pending from the next one, the access's hand-off cycle, so the worst case
+with maintenance in flight is the figure without it plus 217 - 1 = 216 cycles:
 
 ==============================================  ============  ==============================
 case                                            limit         budget at the default config
 ==============================================  ============  ==============================
 one sensor, INT rise just after another         976 cycles    ~701 + 216: ~917
 sensor's one-byte MAINT access was granted      (760 + 216)
-NUM_SENSORS = 8, four sensors rising together   3,040 cycles  ~2,790 + 216: ~3,006
+NUM_SENSORS = 8, four sensors rising together   3,040 cycles  ~2,792 + 216: ~3,008
 just after a fifth sensor's MAINT access was
 granted, last tvalid
 ==============================================  ============  ==============================
