@@ -73,6 +73,13 @@ package ivory_accel_pkg;
   localparam logic [7:0] InitBwRate = 8'hFF;  // 3200 Hz output data rate
   localparam logic [7:0] InitIntEnable = 8'h80;  // DATA_READY interrupt enabled
 
+  // Default readback masks: the bits each register implements (ADXL345 data sheet, register
+  // definitions). The others read zero, so BW_RATE written 0xFF reads back 0x1F.
+  localparam logic [7:0] InitMaskDataFormat = 8'hEF;  // bit 4 reads zero
+  localparam logic [7:0] InitMaskPowerCtl = 8'h3F;  // bits 7:6 read zero
+  localparam logic [7:0] InitMaskBwRate = 8'h1F;  // bits 7:5 read zero
+  localparam logic [7:0] InitMaskIntEnable = 8'hFF;  // all bits implemented
+
   // ---------------------------------------------------------------------------------------------
   // SPI bit engine request and response
   // ---------------------------------------------------------------------------------------------
@@ -201,7 +208,7 @@ package ivory_accel_pkg;
   typedef struct packed {
     logic sample;    // a DATA read was granted (sample counter)
     logic stale;     // watchdog expired
-    logic stuck;     // INT still high after a completed read
+    logic stuck;     // INT still high after a read and its re-read
     logic failed;    // init gave up after the last retry
     logic init_done; // init table verified, streaming starts
   } sensor_event_t;
@@ -243,7 +250,7 @@ package ivory_accel_pkg;
   // ---------------------------------------------------------------------------------------------
 
   localparam logic [31:0] IdValue = 32'h4143_5351;  // "ACSQ"
-  localparam logic [31:0] VersionValue = 32'h0001_0000;  // major 1, minor 0
+  localparam logic [31:0] VersionValue = 32'h0001_0001;  // major 1, minor 1
 
   localparam logic [AxilAddrW-1:0] RegId = 12'h000;
   localparam logic [AxilAddrW-1:0] RegVersion = 12'h004;
@@ -292,14 +299,30 @@ package ivory_accel_pkg;
   localparam int unsigned EntryAddrLsb = 16;  // [21:16]
   localparam int unsigned EntryEnable = 31;
 
-  // Reset value of one sensor's init table: the four writes of the requirements, mask 0xFF.
+  // Reset value of one sensor's init table: the four writes of the requirements, each read
+  // back under the mask of the bits its register implements; the other entries disabled.
   function automatic init_entry_t [InitEntries-1:0] default_init_table();
     init_entry_t [InitEntries-1:0] table_value;
     table_value = '0;
-    table_value[0] = '{enable: 1'b1, addr: AdxlDataFormat, data: InitDataFormat, mask: 8'hFF};
-    table_value[1] = '{enable: 1'b1, addr: AdxlPowerCtl, data: InitPowerCtl, mask: 8'hFF};
-    table_value[2] = '{enable: 1'b1, addr: AdxlBwRate, data: InitBwRate, mask: 8'hFF};
-    table_value[3] = '{enable: 1'b1, addr: AdxlIntEnable, data: InitIntEnable, mask: 8'hFF};
+    table_value[0] = '{
+        enable: 1'b1,
+        addr: AdxlDataFormat,
+        data: InitDataFormat,
+        mask: InitMaskDataFormat
+    };
+    table_value[1] = '{
+        enable: 1'b1,
+        addr: AdxlPowerCtl,
+        data: InitPowerCtl,
+        mask: InitMaskPowerCtl
+    };
+    table_value[2] = '{enable: 1'b1, addr: AdxlBwRate, data: InitBwRate, mask: InitMaskBwRate};
+    table_value[3] = '{
+        enable: 1'b1,
+        addr: AdxlIntEnable,
+        data: InitIntEnable,
+        mask: InitMaskIntEnable
+    };
     return table_value;
   endfunction
 

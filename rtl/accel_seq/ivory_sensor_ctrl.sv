@@ -1,7 +1,8 @@
 // Per-sensor controller of the ivory-accel sequencer: writes and reads back the init table
 // with retries, requests a six-byte sample read on each qualified data-ready (or poll
-// expiry), and handles the watchdog, a stuck INT line and a failed init on its own. With I2C set
-// it also acts on the I2C engine's response error (doc/accel_i2c.rst, sections 8 and 11).
+// expiry), and handles the watchdog, a stuck INT line (after one re-read) and a failed init on
+// its own. With I2C set it also acts on the I2C engine's response error (doc/accel_i2c.rst,
+// sections 8 and 11).
 module ivory_sensor_ctrl
   import ivory_accel_pkg::*;
 #(
@@ -119,6 +120,9 @@ module ivory_sensor_ctrl
   logic stuck_watch_d;
   logic [StuckW-1:0] stuck_count_q;
   logic [StuckW-1:0] stuck_count_d;
+  // Re-read mark: the last stuck window ended with INT high and its sample was read again.
+  logic reread_q;
+  logic reread_d;
   logic [LowW-1:0] low_count_q;
   logic [LowW-1:0] low_count_d;
   logic [PollPeriodW-1:0] poll_count_q;
@@ -164,6 +168,8 @@ module ivory_sensor_ctrl
   logic watchdog_feed;
   logic watchdog_running;
   logic watchdog_expired;
+  logic stuck_window_end;
+  logic reread_event;
   logic stuck_detected;
   logic poll_expired;
   logic [PollPeriodW-1:0] poll_period;
@@ -212,8 +218,14 @@ module ivory_sensor_ctrl
   assign watchdog_running = (state_q == SensRun)
       || (state_q == SensPoll && (pending_q || outstanding_q));
   assign watchdog_expired = watchdog_running && !watchdog_feed && (watchdog_q == WatchdogLast);
-  assign stuck_detected = (state_q == SensRun) && stuck_watch_q && int_sync_i
+  // The last cycle of a stuck window with INT high in all of its cycles (the window closes at
+  // the first low cycle). The first such window is taken as a sample that the part loaded at
+  // the end of the burst and is read again; the window after that re-read ending high too
+  // means a stuck line (section 6).
+  assign stuck_window_end = (state_q == SensRun) && stuck_watch_q && int_sync_i
       && (stuck_count_q == StuckLast);
+  assign reread_event = stuck_window_end && !reread_q;
+  assign stuck_detected = stuck_window_end && reread_q;
   assign poll_expired = (state_q == SensPoll) && (poll_count_q == '0);
   // A zero period would stop polling altogether; one cycle is the shortest meaningful period.
   assign poll_period = (cfg_i.poll_period == '0) ? PollPeriodMin : cfg_i.poll_period;
@@ -238,6 +250,7 @@ module ivory_sensor_ctrl
     watchdog_d = watchdog_q;
     stuck_watch_d = stuck_watch_q;
     stuck_count_d = stuck_count_q;
+    reread_d = reread_q;
     low_count_d = low_count_q;
     poll_count_d = poll_count_q;
     event_d = '0;
@@ -270,7 +283,11 @@ module ivory_sensor_ctrl
       watchdog_d = watchdog_feed ? '0 : watchdog_q + WatchdogW'(1);
     end
     if (state_q == SensRun && stuck_watch_q) begin
-      if (!int_sync_i || stuck_detected) begin
+      if (!int_sync_i) begin
+        // INT seen low: the read before was healthy, and so was the one before a re-read.
+        stuck_watch_d = 1'b0;
+        reread_d = 1'b0;
+      end else if (stuck_window_end) begin
         stuck_watch_d = 1'b0;
       end else begin
         stuck_count_d = stuck_count_q + StuckW'(1);
@@ -354,6 +371,13 @@ module ivory_sensor_ctrl
             if (qualify_i) begin
               sample_event = 1'b1;
             end
+            // The re-read goes the way of a qualify pulse (OVERRUN, FIRST, sequence number),
+            // timed at this cycle; with a qualify pulse in the same cycle it is the newer event.
+            if (reread_event) begin
+              sample_event = 1'b1;
+              sample_event_time = time_i;
+              reread_d = 1'b1;
+            end
             if (stuck_detected) begin
               event_d.stuck = 1'b1;
               enter_poll = 1'b1;
@@ -399,6 +423,7 @@ module ivory_sensor_ctrl
       overrun_d = 1'b0;
       polled_d = 1'b0;
       stuck_watch_d = 1'b0;
+      reread_d = 1'b0;
     end
 
     if (enter_stream) begin
@@ -415,6 +440,7 @@ module ivory_sensor_ctrl
       state_d = SensRun;
       watchdog_d = '0;
       stuck_watch_d = 1'b0;
+      reread_d = 1'b0;
       // Data-ready may already be high (the last init write enables it, and it stays high
       // until the data registers are read): serve it at once with the held timestamp.
       if (level_i) begin
@@ -428,6 +454,7 @@ module ivory_sensor_ctrl
       state_d = SensPoll;
       watchdog_d = '0;
       stuck_watch_d = 1'b0;
+      reread_d = 1'b0;
       poll_count_d = poll_period;
       low_count_d = '0;
     end
@@ -466,6 +493,7 @@ module ivory_sensor_ctrl
       watchdog_q <= '0;
       stuck_watch_q <= 1'b0;
       stuck_count_q <= '0;
+      reread_q <= 1'b0;
       low_count_q <= '0;
       poll_count_q <= '0;
       event_q <= '0;
@@ -489,6 +517,7 @@ module ivory_sensor_ctrl
       watchdog_q <= watchdog_d;
       stuck_watch_q <= stuck_watch_d;
       stuck_count_q <= stuck_count_d;
+      reread_q <= reread_d;
       low_count_q <= low_count_d;
       poll_count_q <= poll_count_d;
       event_q <= event_d;
@@ -707,6 +736,75 @@ module ivory_sensor_ctrl
     end
   end
 
+  // Port-level monitor of the stuck rule (section 6). The window is the 2H (sclk_div) cycles
+  // after the response of a DATA read in RUN; the monitor counts it to its end and notes
+  // whether INT (the synchronized level) was high in all of its cycles. high_window_q is the
+  // re-read mark as the ports show it: the last window that ended did so with INT high, and no
+  // window has seen INT low since. Outside RUN there is no window and no mark: entering RUN or
+  // POLL and starting INIT clear the mark, and every way into RUN passes through INIT or POLL.
+  localparam int unsigned WindowW = $clog2(CFG.sclk_div + 1);
+  localparam logic [WindowW-1:0] WindowLast = WindowW'(CFG.sclk_div - 1);
+
+  logic mon_data_done;
+  logic mon_window_last;
+  logic mon_window_high;
+  logic win_open_q;
+  logic win_high_q;
+  logic [WindowW-1:0] win_count_q;
+  logic high_window_q;
+  // Registered from the last cycle of a window that ended with INT high and no start in that
+  // cycle: the first such window (a re-read is due) or the one after a re-read (stuck is due),
+  // with the time base of that cycle and whether a read was pending there and not granted.
+  logic reread_due_q;
+  logic stuck_due_q;
+  logic [TimeW-1:0] reread_time_q;
+  logic reread_overrun_q;
+
+  assign mon_data_done   = done_i && open_q && open_data_q && status_o.state == SensRun;
+  assign mon_window_last = status_o.state == SensRun && win_open_q && win_count_q == WindowLast;
+  assign mon_window_high = mon_window_last && win_high_q && int_sync_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_open_q <= 1'b0;
+      win_high_q <= 1'b0;
+      win_count_q <= '0;
+      high_window_q <= 1'b0;
+      reread_due_q <= 1'b0;
+      stuck_due_q <= 1'b0;
+      reread_time_q <= '0;
+      reread_overrun_q <= 1'b0;
+    end else begin
+      reread_due_q <= mon_window_high && !high_window_q && !mon_start;
+      stuck_due_q <= mon_window_high && high_window_q && !mon_start;
+      reread_time_q <= time_i;
+      reread_overrun_q <= req_valid_o && !grant_i;
+      if (status_o.state != SensRun) begin
+        win_open_q <= 1'b0;
+        high_window_q <= 1'b0;
+      end else begin
+        if (win_open_q && !int_sync_i) begin
+          high_window_q <= 1'b0;
+        end
+        if (mon_window_last) begin
+          win_open_q <= 1'b0;
+          if (mon_window_high) begin
+            high_window_q <= 1'b1;
+          end
+        end else if (win_open_q) begin
+          win_count_q <= win_count_q + WindowW'(1);
+          win_high_q  <= win_high_q && int_sync_i;
+        end
+        // A response in the last cycle of a window ends that window and starts the next.
+        if (mon_data_done) begin
+          win_open_q  <= 1'b1;
+          win_high_q  <= 1'b1;
+          win_count_q <= '0;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // One-expression forms of the checks below, for the formal proof (tests/accel_seq/formal).
   always_comb begin
@@ -729,6 +827,11 @@ module ivory_sensor_ctrl
       readback_as_table_f :
       assert (!req_valid_o || !mon_maint_req || mon_start || !expect_readback_q ||
           readback_as_table);
+      stuck_after_reread_f : assert (event_o.stuck == (stuck_due_q && !event_o.stale));
+      reread_pending_f :
+      assert (!reread_due_q || event_o.stale || ((req_valid_o || open_q) &&
+          req_o.meta.timestamp == reread_time_q && !req_o.meta.flags[FlagPolled] &&
+          (!reread_overrun_q || req_o.meta.flags[FlagOverrun])));
     end
   end
 
@@ -770,6 +873,18 @@ module ivory_sensor_ctrl
       assert (!(state_q == SensInit && !scan_q && !readback_q && !outstanding_q) || restart_i ||
           !cfg_i.enable || (next_found_m && next_entry_m == entry_q && next_addr_m == entry_addr_q
           && next_data_m == entry_data_q && next_mask_m == entry_mask_q));
+      // The design's stuck window and re-read mark against the monitor's: the design closes
+      // its window at the first low cycle, the monitor counts on with INT seen low.
+      inv_window_f :
+      assert (!(state_q == SensRun && stuck_watch_q) ||
+          (win_open_q && win_high_q && win_count_q == stuck_count_q));
+      inv_window_open_f :
+      assert (!(state_q == SensRun && win_open_q && win_high_q) || stuck_watch_q);
+      inv_window_count_f : assert (!win_open_q || win_count_q <= WindowLast);
+      inv_reread_f : assert (state_q != SensRun || reread_q == high_window_q);
+      // The mark is set only as a window ends, so a window already seen low has cleared it.
+      inv_window_low_f : assert (!(win_open_q && !win_high_q) || !high_window_q);
+      inv_reread_idle_f : assert (!(state_q inside {SensInit, SensPoll, SensFailed}) || !reread_q);
     end
   end
 `else
@@ -834,6 +949,23 @@ module ivory_sensor_ctrl
       req_valid_o && mon_maint_req && !mon_start && expect_readback_q |-> readback_as_table)
   else $error("init readback is not of the entry just written");
 
+  // A stuck event only in the cycle after a window that ended with INT high while the window
+  // before it (the one that gave the re-read) had ended so too; and always then, unless the
+  // watchdog expired in that cycle or a start came (section 6).
+  stuck_after_reread_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> event_o.stuck == (stuck_due_q && !event_o.stale))
+  else $error("stuck event %0b, stuck due after a re-read %0b", event_o.stuck, stuck_due_q);
+
+  // The first window that ends with INT high makes a DATA read pending, timed at the window's
+  // last cycle, not POLLED, OVERRUN if a read was pending there and not granted.
+  reread_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reread_due_q && !event_o.stale |-> (req_valid_o || open_q)
+      && req_o.meta.timestamp == reread_time_q && !req_o.meta.flags[FlagPolled]
+      && (!reread_overrun_q || req_o.meta.flags[FlagOverrun]))
+  else $error("no re-read pending with TIME %0d after a window with INT high", reread_time_q);
+
   // Antecedents of the implications above, so a run shows that each one fires.
   idle_state_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -856,6 +988,15 @@ module ivory_sensor_ctrl
   readback_differs_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_i && open_q && open_counted_q && open_readback_q && readback_differs);
+  // The re-read, the re-read whose window then sees INT low (a healthy sensor stays in RUN),
+  // and the stuck event after a re-read.
+  reread_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) reread_due_q && !event_o.stale);
+  reread_healthy_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      status_o.state == SensRun && high_window_q && win_open_q && !int_sync_i);
+  stuck_after_reread_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stuck_due_q && event_o.stuck);
 
   if (I2C) begin : gen_i2c_checks
     // One NACK event per NACKed response, in the cycle after it.
