@@ -116,8 +116,8 @@ range ends (``tests/accel_i2c/test_i2c_engine_review.py``).
 
 Named constants in the package: ``SyncStages`` = 2 (from the SPI package), ``I2cAddrW`` = 7,
 ``MaxAckBytes`` = 8, ``PollPeriodDefaultI2c`` = 62,500 cycles (800 Hz),
-``StuckWindowCycles`` = 50 (section 8). The reused SPI units take the SPI configuration struct; the I2C
-top derives one from ``CFG`` (section 11).
+``StuckWindowCycles`` = 50 (section 8). The reused SPI units take the SPI configuration
+struct; the I2C top derives one from ``CFG`` (section 11).
 
 4. The I2C bus and the bit engine
 =================================
@@ -149,8 +149,8 @@ byte a data NACK.
 4.2 One bit
 -----------
 
-L = ``scl_low_cycles`` (75), Hc = ``scl_high_cycles`` (50), Q = floor(L / 4) (18),
-S = floor(Hc / 2) (25). Every symbol on the wire, START and STOP excepted, is one SCL
+L = ``scl_low_cycles`` (80), Hc = ``scl_high_cycles`` (45), Q = floor(L / 4) (20),
+S = floor(Hc / 2) (22). Every symbol on the wire, START and STOP excepted, is one SCL
 clock:
 
 ::
@@ -161,14 +161,14 @@ clock:
    SCL seen    ‾‾‾\____________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
    SDA (mast.) ============X================================================================X==
                    ^ Q cycles ^ master changes SDA         ^ released ^ high phase counted    ^ next
-                   counted      (20 after f)                  SCL       from here, sample at  bit
+                   counted      (22 after f)                  SCL       from here, sample at  bit
                    from here                                            high cycle S+1
 
 - **Low phase**: the master pulls SCL low at edge f and releases it at edge f + L (the
   master's own count: nobody else can hold SCL high).
 - **Data change**: counted from the first cycle in which the synchronized SCL reads low,
   as the high phase is counted from SCL seen high: the master changes ``sda_oe`` at the
-  end of the Q-th cycle of the synchronizer output low, edge f + Q + 2 (f + 20) with a
+  end of the Q-th cycle of the synchronizer output low, edge f + Q + 2 (f + 22) with a
   line that follows the pad, and at no other edge of a clock (START, Sr and STOP
   excepted, section 4.3). So the SDA hold after SCL falls covers the fall itself: SDA moves
   at least Q + 1 cycles after the SCL pin crossed the input threshold, whatever the fall
@@ -181,8 +181,8 @@ clock:
   rise time of the line is absorbed the same way. The high phase lasts Hc cycles of the
   synchronizer output; the master pulls SCL low again at their end. With a line that
   follows the pad within the cycle, SCL reads high at the synchronizer output two cycles
-  after the release, so SCL is high on the wire for Hc + 2 = 52 cycles.
-- **Sampling**: the master takes the synchronized SDA in high-phase cycle S + 1 (26 of 50),
+  after the release, so SCL is high on the wire for Hc + 2 = 47 cycles.
+- **Sampling**: the master takes the synchronized SDA in high-phase cycle S + 1 (23 of 45),
   the middle of the high phase; it shows the pin as it was ``SyncStages`` cycles earlier,
   well inside the high phase.
 
@@ -200,21 +200,21 @@ P = L + Hc + ``SyncStages`` = 127 cycles (2.54 us, 393.7 kHz). Every count below
    edge:        a                      a+Hc
    SDA  ‾‾‾‾‾‾‾‾\_________________________________ ...
    SCL  ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\__________ ...   first bit's low phase
-        t_HD;STA = Hc (50) cycles
+        t_HD;STA = Hc (45) cycles
 
    repeated START (after the register byte's ACK; a clock whose high phase ends in Sr):
    edge:    f   f+Q+2            f+L   f+L+2          f+L+2+Hc        f+L+2+2Hc
    SCL  ‾‾‾\_____________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_____ ...
    SDA  ====X (released) ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\_________________________ ...
                                      t_SU;STA = Hc+2  t_HD;STA = Hc
-                                     (52) cycles      (50) cycles
+                                     (47) cycles      (45) cycles
 
    STOP (after the last ACK or NACK; a clock whose high phase ends in P):
    edge:    f   f+Q+2            f+L   f+L+2          f+L+2+Hc = s
    SCL  ‾‾‾\_____________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
    SDA  ====X______________________________________________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
                                      t_SU;STO = Hc+2   response at edge s, then t_BUF
-                                     (52) cycles
+                                     (47) cycles
 
 The master changes SDA while SCL is high only at these three conditions, at the START and
 STOP that end a bus clear, and when it abandons a stuck bus (section 4.5).
@@ -229,10 +229,10 @@ edge of the response:
 transfer                                 symbols                              cycles
 =======================================  ===================================  ==============
 register write, n data bytes             S + (19 + 9n) P                      Hc + (19+9n) P
-one-byte write (init entry)              S, 27 clocks, P                      3,606
+one-byte write (init entry)              S, 27 clocks, P                      3,601
 burst read, n data bytes                 S + 18 P + Sr + 9 P + 9n P + P       2 Hc + (29+9n) P
-one-byte read (init readback)            S, 18 clocks, Sr, 18 clocks, P       4,926
-six-byte read (sample)                   S, 18 clocks, Sr, 63 clocks, P       10,641
+one-byte read (init readback)            S, 18 clocks, Sr, 18 clocks, P       4,916
+six-byte read (sample)                   S, 18 clocks, Sr, 63 clocks, P       10,631
 =======================================  ===================================  ==============
 
 Sr counts as P + Hc (one clock and its START hold), STOP as P, START as Hc. A six-byte
@@ -243,7 +243,7 @@ read is 83 SCL periods plus two START holds. Clock stretching adds its length.
 
 **t_BUF.** After a STOP (and after reset) the engine accepts no request until both
 synchronized lines have read high for L consecutive cycles. With a line that follows the
-pad, the earliest accepting edge is L + 3 = 78 cycles after the STOP's edge s (1.56 us).
+pad, the earliest accepting edge is L + 3 = 83 cycles after the STOP's edge s (1.66 us).
 If the lines do not come free within 2L cycles, the engine takes requests anyway and the
 line check below deals with the bus.
 
@@ -314,30 +314,30 @@ figure          limit        cycles               default   worst case (ns)
 ==============  ===========  ===================  ========  ==========================================
 f_SCL           <= 400 kHz   P = L + Hc + 2       127       393.7 kHz at L + Hc = 125; stretching and
                              = 127                cycles    rise time only lower it
-t_LOW           >= 1.3 us    L = 75               1,500     1,300 at L = 75 with a 200 ns SCL fall of
+t_LOW           >= 1.3 us    L = 80               1,600     1,300 at L = 80 with a 300 ns SCL fall of
                                                             the master's own pull-down
-t_HIGH          >= 0.6 us    Hc + 2 = 52          1,040     920 at Hc = 45: Hc + 1 cycles after SCL
+t_HIGH          >= 0.6 us    Hc + 2 = 47          940       920 at Hc = 45: Hc + 1 cycles after SCL
                                                             crossed the input threshold
-t_HD;STA        >= 0.6 us    Hc = 50              1,000     600 at Hc = 45 with a 300 ns SDA fall
+t_HD;STA        >= 0.6 us    Hc = 45              900       600 at Hc = 45 with a 300 ns SDA fall
                                                             (START, Sr)
-t_SU;STA        >= 0.6 us    Hc + 2 = 52          1,040     920 at Hc = 45, as t_HIGH (Sr and the bus
+t_SU;STA        >= 0.6 us    Hc + 2 = 47          940       920 at Hc = 45, as t_HIGH (Sr and the bus
                                                             clear's START)
-t_SU;DAT        >= 100 ns    L - Q - 2 = 55       1,100     500 at L = 75: a 300 ns SCL fall delays
+t_SU;DAT        >= 100 ns    L - Q - 2 = 58       1,160     560 at L = 80: a 300 ns SCL fall delays
                                                             the change, a 300 ns SDA rise follows it
-t_HD;DAT,       <= 0.9 us    Q + 2 = 20           400       900 at L = 115 (Q = 28): Q + 2 cycles
+t_HD;DAT,       <= 0.9 us    Q + 2 = 22           440       900 at L = 115 (Q = 28): Q + 2 cycles
 t_VD;DAT                                                    after SCL crossed the input threshold and
                                                             a 300 ns SDA transition
-transmitter     >= 300 ns    Q + 1 = 19 after     380       380 at L = 75, after the SCL pin crossed
+transmitter     >= 300 ns    Q + 1 = 21 after     420       420 at L = 80, after the SCL pin crossed
 hold                         SCL seen low                   the input threshold, for any fall time
-t_SU;STO        >= 0.6 us    Hc + 2 = 52          1,040     920 at Hc = 45, as t_HIGH
-t_BUF           >= 1.3 us    L + 3 = 78           1,560     1,540 at L = 75: L + 2 cycles after the
+t_SU;STO        >= 0.6 us    Hc + 2 = 47          940       920 at Hc = 45, as t_HIGH
+t_BUF           >= 1.3 us    L + 3 = 83           1,660     1,640 at L = 80: L + 2 cycles after the
                                                             STOP's SDA crossed the input threshold
 t_r, t_f        <= 300 ns    --                   --        bus property (pull-up, load); the engine
                                                             tolerates any rise time
-sample point    --           high cycle S + 1     --        SDA as it was 26 cycles after SCL was
-                             = 26                           released: mid-way through its 52
-target hold     <= 0.9 us    --                   --        a target's bit is sampled L + 26 = 101
-                                                            cycles (2,020 ns) after SCL fell
+sample point    --           high cycle S + 1     --        SDA as it was 23 cycles after SCL was
+                             = 23                           released: mid-way through its 47
+target hold     <= 0.9 us    --                   --        a target's bit is sampled L + 23 = 103
+                                                            cycles (2,060 ns) after SCL fell
 ==============  ===========  ===================  ========  ==========================================
 
 What the worst case counts:
@@ -352,9 +352,8 @@ What the worst case counts:
   reaches the input threshold, so the hold covers the whole fall.
 - **The master's own falls.** t_HD;STA runs from the master's SDA pull to its SCL pull:
   a 300 ns SDA fall comes off it, which sets Hc >= 45. t_LOW runs between the master's own
-  SCL edges: its SCL fall comes off it. The default L = 75 leaves 200 ns for that fall,
-  and L >= 75 keeps that margin at every legal L; a full 300 ns would need L >= 80 (with
-  Hc = 45 the period, and so every length of section 4.4, is the default's).
+  SCL edges: its SCL fall comes off it. L >= 80 leaves the full 300 ns of the Fast-mode
+  table for that fall at every legal L (80 cycles, 1,600 ns, less 300 ns is 1,300 ns).
 - **Figures counted from a line seen high** (t_HIGH, t_SU;STA, t_SU;STO, t_BUF): the
   engine starts the count when the synchronized line reads high, so the rise up to the
   input threshold is absorbed; a part of the rise above the threshold is not counted
@@ -601,13 +600,14 @@ watchdog's: stale event and init. ``done_err_q`` holds from one response to the 
 controllers read it only with ``done_i``.
 
 The stuck-INT window after a completed read is ``StuckWindowCycles`` (50) cycles, counted
-as in the SPI block (doc/accel_seq.rst, section 6: the cycles after the response, with the
-re-read rule). The response comes as the master releases SDA for the STOP, and a target
-clears data-ready only when it sees the STOP on the wire, so the window covers an SDA rise
-of up to 300 ns (15 cycles, the Fast-mode maximum), the target's INT fall and the INT
-synchronizer (2 cycles), and leaves 33 cycles (660 ns) for the target to drop INT after it
-saw the STOP. A target slower than that makes a sample read twice: the second read's
-window finds INT low and the sensor stays in RUN.
+as in the SPI block (doc/accel_seq.rst, section 6: the cycles after the one of ``done_i``,
+with the re-read rule): cycles c + 2 .. c + 51. The response comes at the edge at which the
+master releases SDA for the STOP (the edge that starts cycle c), and a target clears
+data-ready only when it sees the STOP on the wire. Through the INT synchronizer (2 cycles)
+the window's last cycle shows INT as the pin was 50 cycles after that edge, so the window
+covers an SDA rise of up to 300 ns (15 cycles, the Fast-mode maximum) and leaves 35 cycles
+(700 ns) for the target's INT to fall after it saw the STOP. A target slower than that makes
+a sample read twice: the second read's window finds INT low and the sensor stays in RUN.
 
 9. Sample beat
 ==============
@@ -628,24 +628,24 @@ flops.
 =======================================  ============  ======================================
 target                                   limit         budget
 =======================================  ============  ======================================
-one sensor, INT pin rise to tvalid       10,800        10 + 3 + 10,641 + 4 = 10,658
-two sensors rising together, last        21,600        10 + 3 + 10,641 + (78 + 2) + 10,641
-tvalid                                                 + 4 = 21,379
-two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,641 + 80) / 62,500
+one sensor, INT pin rise to tvalid       10,800        10 + 3 + 10,631 + 4 = 10,648
+two sensors rising together, last        21,600        10 + 3 + 10,631 + (83 + 2) + 10,631
+tvalid                                                 + 4 = 21,364
+two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,631 + 85) / 62,500
                                                        = 34 %
 =======================================  ============  ======================================
 
 Measured by ``make test`` (``tests/accel_i2c/test_i2c_top_streaming.py``, test ``latency``,
 five rounds per case, from the cycle in which the INT rise reached the pin to the first cycle
-of tvalid with tready high): one sensor 10,657 cycles (limit 10,800), two sensors rising
-together 21,377 cycles for the last tvalid (limit 21,600). ``make test`` prints them at its
+of tvalid with tready high): one sensor 10,647 cycles (limit 10,800), two sensors rising
+together 21,362 cycles for the last tvalid (limit 21,600). ``make test`` prints them at its
 end.
 
-The 78 + 2 is t_BUF and the scheduler's hand-off between two reads. A maintenance access
-already on the bus (up to 4,926 + 80 cycles for an init readback) can delay a data read by
-that much. Init of one sensor takes 4 x (3,606 + 80 + 4,926 + 80) = 34,768 cycles (0.7 ms).
+The 83 + 2 is t_BUF and the scheduler's hand-off between two reads. A maintenance access
+already on the bus (up to 4,916 + 85 cycles for an init readback) can delay a data read by
+that much. Init of one sensor takes 4 x (3,601 + 85 + 4,916 + 85) = 34,748 cycles (0.7 ms).
 
-At 800 Hz (62,500 cycles) one bus carries at most five sensors (5 x 10,721 = 86 %). More
+At 800 Hz (62,500 cycles) one bus carries at most five sensors (5 x 10,716 = 86 %). More
 sensors need a lower data rate in the init table (BW_RATE 0x0C, 400 Hz: eight sensors use
 69 %) and a WATCHDOG_CYCLES of two of those periods (250,000).
 
@@ -668,8 +668,8 @@ does it between the units.
 
 The reused units take the SPI configuration struct ``accel_cfg_t``; the I2C top derives
 it from ``CFG``: ``num_sensors``, ``glitch_cycles``, ``watchdog_cycles``, ``fifo_depth``
-copied, ``sclk_div`` = ``StuckWindowCycles`` (12; the sensor controller uses it only for the
-stuck window).
+copied, ``sclk_div`` = ``StuckWindowCycles`` (50; the sensor controller uses it only for the
+stuck window, and checks that it is even and at least ``MinSclkDiv``, 6).
 
 =======================  ==================  =================================================
 unit                     reuse               what changes
@@ -780,13 +780,10 @@ NUM_SENSORS = 1 and 8                                top level (wrapper tops)
 - The inputs have no 50 ns spike filter (t_SP of the I2C-bus specification's Fast-mode
   table): a spike on SDA in the sampling cycle, or on SCL while the engine waits for it to
   rise, is taken as a level.
-- t_LOW is counted between the master's own edges; a slow fall of SCL at the pad (the
-  master's own pull-down against the bus load) comes off the 200 ns margin over 1.3 us
-  that L >= 75 leaves. A fall of the full 300 ns the Fast-mode table allows needs L >= 80.
 - t_HIGH, t_SU;STA, t_SU;STO and t_BUF are counted from the line seen high. A rise that
   crosses the input threshold early and takes the full 300 ns to V_IH(min) takes that
-  much off each: t_HIGH, t_SU;STA and t_SU;STO keep 620 ns at Hc = 45, t_BUF keeps only
-  1,240 ns at L = 75 (1,300 would need L >= 78).
+  much off each: t_HIGH, t_SU;STA and t_SU;STO keep 620 ns at Hc = 45 (limit 600 ns),
+  t_BUF keeps 1,340 ns at L = 80 (limit 1,300 ns).
 - SCL that never reads low in a low phase (a line held high, or one falling far slower
   than 300 ns) gets its SDA change half-way through the low phase; with SCL still high on
   the wire that change is a START or a STOP to the targets.

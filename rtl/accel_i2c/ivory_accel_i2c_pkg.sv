@@ -24,8 +24,8 @@ package ivory_accel_i2c_pkg;
 
   localparam i2c_cfg_t I2cCfgDefault = '{
       num_sensors: 2,
-      scl_low_cycles: 75,
-      scl_high_cycles: 50,
+      scl_low_cycles: 80,
+      scl_high_cycles: 45,
       glitch_cycles: 8,
       watchdog_cycles: 125000,
       fifo_depth: 16,
@@ -33,10 +33,12 @@ package ivory_accel_i2c_pkg;
   };
 
   // Legal ranges, at 50 MHz, with margin for the line transitions (doc/accel_i2c.rst, section
-  // 4.6): t_LOW 1.3 us with 200 ns for the master's own SCL fall; t_HD;STA and t_HIGH 0.6 us with
-  // a 300 ns transition; t_VD;DAT 0.9 us with the data change Q + 2 cycles after the SCL fall
-  // and a 300 ns transition; a period of at least 2.5 us (400 kHz).
-  localparam int unsigned MinSclLowCycles = 75;
+  // 4.6): t_LOW 1.3 us (65 cycles) with 300 ns (15 cycles) for the master's own SCL fall;
+  // t_HD;STA and t_HIGH 0.6 us with a 300 ns transition; t_VD;DAT 0.9 us with the data change
+  // Q + 2 cycles after the SCL fall and a 300 ns transition; a period of at least 2.5 us
+  // (400 kHz). The defaults, L 80 and Hc 45, sit at the ends of the first two ranges and keep
+  // the period at L + Hc + 2 = 127 cycles.
+  localparam int unsigned MinSclLowCycles = 80;
   localparam int unsigned MaxSclLowCycles = 115;
   localparam int unsigned MinSclHighCycles = 45;
   localparam int unsigned MinSclPeriodCycles = 125;
@@ -50,8 +52,15 @@ package ivory_accel_i2c_pkg;
   localparam int unsigned MaxAckBytes = 2 + MaxBurstBytes;  // bytes the master sends at most
   localparam int unsigned BusClearClocks = 9;  // SCL clocks of a bus clear at most
   localparam int unsigned PollPeriodDefaultI2c = 62500;  // 800 Hz at 50 MHz
-  // Stuck-INT window after a completed read: the SPI block's 2H at its default.
-  localparam int unsigned StuckWindowCycles = 12;
+  // Stuck-INT window after a completed read (doc/accel_i2c.rst, section 8). The response comes
+  // at the edge at which the master releases SDA for the STOP, and a target clears data-ready
+  // only once it sees the STOP on the wire. The window's last cycle shows INT through its
+  // synchronizer (SyncStages, 2 cycles) as the pin was 50 cycles after that edge: the two
+  // cycles from the response to the window's first cycle make up for the synchronizer. So the
+  // window covers a 300 ns SDA rise of the STOP (15 cycles, the Fast-mode maximum) and leaves
+  // 35 cycles (700 ns) for the target's INT fall after it saw the STOP. Passed as sclk_div:
+  // even and at least MinSclkDiv, as the sensor controller checks.
+  localparam int unsigned StuckWindowCycles = 50;
 
   // ADXL345 device addresses (ADXL345 data sheet, I2C section).
   localparam logic [I2cAddrW-1:0] AdxlAddrAltLow = 7'h53;  // ALT ADDRESS pin low
