@@ -19,7 +19,7 @@ ADDR_SPACE = 1 << 12  # 12-bit byte address
 WORD_COUNT = ADDR_SPACE // 4
 
 ID_VALUE = 0x4143_5351  # "ACSQ"
-VERSION_VALUE = 0x0001_0000  # major 1, minor 0
+VERSION_VALUE = 0x0001_0001  # major 1, minor 1
 
 INIT_ENTRIES = pkg_structs.INIT_ENTRIES
 POLL_PERIOD_DEFAULT = 15625
@@ -195,11 +195,11 @@ def register_map(cfg: CsrConfig) -> dict[int, RegDef]:
     return {reg.offset: reg for reg in regs}
 
 
-# Reset value of one sensor's init table (INIT_ENTRY0..7): the four writes of section 10,
-# mask 0xFF, enabled, placed in the entry fields ([31] ENABLE, [21:16] ADDR, [15:8] MASK,
-# [7:0] DATA). The reset column of the register table prints them as 0x80FF314F and so on,
-# which is mask and address swapped and does not fit those fields; the fields are followed.
-DEFAULT_ENTRIES = ((0x31, 0x4F), (0x2D, 0x08), (0x2C, 0xFF), (0x2E, 0x80))
+# Reset value of one sensor's init table (INIT_ENTRY0..7): the four writes of section 10 as
+# (address, data, mask), enabled, in the entry fields ([31] ENABLE, [21:16] ADDR, [15:8] MASK,
+# [7:0] DATA). Each mask is the bits the register implements (ADXL345 data sheet, register
+# definitions): DATA_FORMAT bit 4, POWER_CTL bits 7:6 and BW_RATE bits 7:5 read zero.
+DEFAULT_ENTRIES = ((0x31, 0x4F, 0xEF), (0x2D, 0x08, 0x3F), (0x2C, 0xFF, 0x1F), (0x2E, 0x80, 0xFF))
 
 
 def entry_fields(word: int) -> dict:
@@ -220,7 +220,8 @@ def entry_word(enable: int, addr: int, data: int, mask: int = 0xFF) -> int:
 
 
 DEFAULT_TABLE = tuple(
-    [entry_word(1, addr, data, 0xFF) for addr, data in DEFAULT_ENTRIES] + [0] * (INIT_ENTRIES - len(DEFAULT_ENTRIES))
+    [entry_word(1, addr, data, mask) for addr, data, mask in DEFAULT_ENTRIES]
+    + [0] * (INIT_ENTRIES - len(DEFAULT_ENTRIES))
 )
 
 

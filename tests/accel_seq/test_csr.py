@@ -702,6 +702,12 @@ async def reset_values_and_access_types(dut):
             # Reset values compared with the register table of the specification (the model).
             assert (resp, value) == bench.model.read(reg.offset), f"{reg.name}: 0x{value:08X}"
     assert bench.model.read(csr_model.REG_ID)[1] == 0x41435351
+    # VERSION and the reset init table as section 10 prints them, typed in, against the model.
+    assert bench.model.read(csr_model.REG_VERSION)[1] == 0x0001_0001
+    for sensor in range(bench.n):
+        for entry, word in enumerate((0x8031_EF4F, 0x802D_3F08, 0x802C_1FFF, 0x802E_FF80, 0, 0, 0, 0)):
+            addr = sensor_reg_addr(sensor, csr_model.SENS_INIT_ENTRY0 + 4 * entry)
+            assert bench.model.read(addr) == (RESP_OKAY, word), f"model S{sensor}.INIT_ENTRY{entry}"
     for reg in regs:
         for value in (WORD_MASK, 0, interesting_word(bench.rng)):
             resp = await master_write(master, reg.offset, value)

@@ -315,6 +315,9 @@ async def range_change_while_streaming(dut):
     reference = csr_model.CsrModel(csr_model.CsrConfig(num_sensors=NUM_SENSORS))
     await bench.check_reads({addr: reference.read(addr)[1] for addr in
                              (csr_model.REG_ID, csr_model.REG_VERSION, csr_model.REG_CONFIG, csr_model.REG_WATCHDOG)})
+    # Every sensor's reset init table (the shadows read their reset value until written).
+    await bench.check_reads({sensor_reg_addr(sensor, csr_model.SENS_INIT_ENTRY0 + 4 * entry): word
+                             for sensor in range(NUM_SENSORS) for entry, word in enumerate(DEFAULT_WORDS)})
     stamps = []
     gaps = (0, 37, 1000)
     for gap_cycles in gaps:
