@@ -57,7 +57,8 @@ def main(argv: list[str]) -> int:
         print("pnr-report: FAIL: " + "; ".join(failures))
         return 1
     print(
-        "pnr-report: PASS: no negative slack, every port delayed, check_setup clean, every net"
+        "pnr-report: PASS: no negative slack, every port delayed (min and max), drive, load and"
+        " clock uncertainty set, check_setup clean, every net"
         " routed, no router DRC violation"
     )
     return 0
@@ -89,6 +90,17 @@ def report(config_path: Path, work: Path, failures: list[str]) -> None:
             if worst < 0 or total < 0:
                 failures.append(f"negative {check} slack at corner {corner}")
 
+    uncertainty = one(
+        r"^pnr-report uncertainty setup (\S+) hold (\S+)$", report_log, "clock uncertainty"
+    )
+    print(f"clock uncertainty: setup {uncertainty.group(1)} ns, hold {uncertainty.group(2)} ns")
+    for check, value in zip(CHECKS, uncertainty.groups()):
+        try:
+            if float(value) <= 0:
+                failures.append(f"no {check} clock uncertainty")
+        except ValueError:
+            failures.append(f"no {check} clock uncertainty")
+
     setup_clean = one(r"^pnr-report check_setup clean ([01])$", report_log, "check_setup")
     print(f"OpenSTA check_setup: {'clean' if setup_clean.group(1) == '1' else 'issues found'}")
     if setup_clean.group(1) != "1":
@@ -103,9 +115,22 @@ def report(config_path: Path, work: Path, failures: list[str]) -> None:
             f"{direction} port delays",
         )
         total, missing = int(ports.group(1)), int(ports.group(2))
-        print(f"{direction} ports: {total}, {missing} without a delay")
-        if total == 0 or missing:
-            failures.append(f"{direction} ports without a delay")
+        bounds = one(
+            rf"^pnr-report ports {direction} {total} without_min (\d+) without_max (\d+)"
+            rf" without_environment (\d+)$",
+            report_log,
+            f"{direction} port minimum and maximum delays, drive and load",
+        )
+        missing_min, missing_max, bare = (int(value) for value in bounds.groups())
+        environment = "driving cell" if direction == "input" else "load"
+        print(
+            f"{direction} ports: {total}; without a minimum delay {missing_min}, without a maximum"
+            f" delay {missing_max}, without a {environment} {bare}"
+        )
+        if total == 0 or missing or missing_min or missing_max:
+            failures.append(f"{direction} ports without a minimum and a maximum delay")
+        if bare:
+            failures.append(f"{direction} ports without a {environment}")
 
     nets = one(
         r"^pnr-report nets routed (\d+) unrouted (\d+) design_is_routed (\d)$", report_log, "nets"

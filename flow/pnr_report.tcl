@@ -35,28 +35,53 @@ set setup_report $::env(REPORTS_DIR)/pnr_report_check_setup.rpt
 set setup_clean [check_setup -verbose > $setup_report]
 puts "pnr-report check_setup clean $setup_clean"
 
-# Every port but the clock needs an input or output delay. OpenSTA has no query for port
-# delays, so the constraints as loaded are written out and their port delays read back.
+# Every port but the clock needs an input or output delay, both a maximum (setup) and a
+# minimum (hold) one; inputs need a driving cell and outputs a load. OpenSTA has no query for
+# these, so the constraints as loaded are written out and read back. write_sdc writes a delay
+# line with -min or -max, or with neither when the two are equal.
 set constraints $::env(REPORTS_DIR)/pnr_report_constraints.sdc
 write_sdc -no_timestamp $constraints
-set delayed {set_input_delay {} set_output_delay {}}
+set delayed {set_input_delay,min {} set_input_delay,max {} set_output_delay,min {} \
+               set_output_delay,max {}}
+set driven {}
+set loaded {}
+set uncertainty {setup none hold none}
 set sdc_file [open $constraints r]
 foreach line [split [read $sdc_file] "\n"] {
   if { [regexp {^(set_input_delay|set_output_delay) .*\[get_ports \{([^\}]+)\}\]$} $line \
           -> command ports] } {
-    dict lappend delayed $command {*}$ports
+    set min_max {}
+    if { ![regexp { -max } $line] } {
+      lappend min_max min
+    }
+    if { ![regexp { -min } $line] } {
+      lappend min_max max
+    }
+    foreach bound $min_max {
+      dict lappend delayed $command,$bound {*}$ports
+    }
+  } elseif { [regexp {^set_driving_cell .*\[get_ports \{([^\}]+)\}\]$} $line -> ports] } {
+    lappend driven {*}$ports
+  } elseif { [regexp {^set_load .*\[get_ports \{([^\}]+)\}\]$} $line -> ports] } {
+    lappend loaded {*}$ports
+  } elseif { [regexp {^set_clock_uncertainty -(setup|hold) (\S+) } $line -> check value] } {
+    dict set uncertainty $check $value
   }
 }
 close $sdc_file
+puts "pnr-report uncertainty setup [dict get $uncertainty setup] hold [dict get $uncertainty hold]"
 set clock_ports {}
 foreach clock [all_clocks] {
   foreach source [get_property $clock sources] {
     lappend clock_ports [get_full_name $source]
   }
 }
-foreach {direction command ports} [list input set_input_delay [all_inputs] \
-                                        output set_output_delay [all_outputs]] {
+foreach {direction command ports environment} [list input set_input_delay [all_inputs] $driven \
+                                                    output set_output_delay [all_outputs] $loaded] {
   set missing 0
+  set missing_min 0
+  set missing_max 0
+  set bare 0
   set total 0
   foreach port $ports {
     set name [get_full_name $port]
@@ -64,12 +89,22 @@ foreach {direction command ports} [list input set_input_delay [all_inputs] \
       continue
     }
     incr total
-    if { $name ni [dict get $delayed $command] } {
+    set has_min [expr {$name in [dict get $delayed $command,min]}]
+    set has_max [expr {$name in [dict get $delayed $command,max]}]
+    if { !$has_min || !$has_max } {
       incr missing
-      puts "pnr-report $direction port without delay $name"
+      puts "pnr-report $direction port without delay $name (min $has_min max $has_max)"
+    }
+    incr missing_min [expr {!$has_min}]
+    incr missing_max [expr {!$has_max}]
+    if { $name ni $environment } {
+      incr bare
+      puts "pnr-report $direction port without drive or load $name"
     }
   }
   puts "pnr-report ports $direction $total without_delay $missing"
+  puts "pnr-report ports $direction $total without_min $missing_min without_max $missing_max\
+        without_environment $bare"
 }
 
 # A signal net with two or more pins must have a wire; a net with one pin has nothing to route.

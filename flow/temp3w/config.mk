@@ -26,5 +26,9 @@ export CORNERS = slow fast
 export CORE_UTILIZATION = 40
 # Repair every failing endpoint, not only the worst ones: no negative slack may remain.
 export TNS_END_PERCENT = 100
+# Hold is repaired on the estimated parasitics of placement and global routing; the extracted
+# ones of the finished layout differ by a few picoseconds, so the repair aims 0.1 ns beyond the
+# requirement (the constraint's hold uncertainty and port delays stay as they are).
+export HOLD_SLACK_MARGIN = 0.1
 # Metal fill, for the kit's density rules.
 export USE_FILL = 1
