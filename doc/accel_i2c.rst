@@ -604,10 +604,13 @@ as in the SPI block (doc/accel_seq.rst, section 6: the cycles after the one of `
 with the re-read rule): cycles c + 2 .. c + 51. The response comes at the edge at which the
 master releases SDA for the STOP (the edge that starts cycle c), and a target clears
 data-ready only when it sees the STOP on the wire. Through the INT synchronizer (2 cycles)
-the window's last cycle shows INT as the pin was 50 cycles after that edge, so the window
-covers an SDA rise of up to 300 ns (15 cycles, the Fast-mode maximum) and leaves 35 cycles
-(700 ns) for the target's INT to fall after it saw the STOP. A target slower than that makes
-a sample read twice: the second read's window finds INT low and the sensor stays in RUN.
+the window's last cycle shows INT as the pin was 50 cycles after that edge. The Fast-mode
+rise time (at most 300 ns) is counted from 30 % to 70 % of the supply; a pull-up's RC rise
+reaches 70 % about 430 ns (22 cycles) after the release. The window so leaves about 28
+cycles (560 ns) for the target's INT to fall after it saw the STOP. A target slower than
+that makes a sample read twice (the re-read's window then finds INT low and the sensor stays
+in RUN): an extra frame with the same data and no flag of its own, and the bus time of one
+more six-byte read (section 13).
 
 9. Sample beat
 ==============
@@ -787,6 +790,9 @@ NUM_SENSORS = 1 and 8                                top level (wrapper tops)
 - SCL that never reads low in a low phase (a line held high, or one falling far slower
   than 300 ns) gets its SDA change half-way through the low phase; with SCL still high on
   the wire that change is a START or a STOP to the targets.
+- The stuck window (section 8) assumes that a target drops INT within about 560 ns of
+  seeing the STOP. A slower target has every sample read twice: duplicate frames, twice the
+  bus time per sample, and the two-sensor latency limit is then not met.
 - The master does not check that SDA is high before it sends Sr or after it sends STOP;
   a target that holds SDA low there is found by the line check of the next transfer.
 

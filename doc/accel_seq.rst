@@ -310,15 +310,24 @@ Details:
   registers during a burst and loads a sample that arrived meanwhile as the burst ends, so
   DATA_READY is set again as the read clears it and INT stays high, or drops for less than
   a cycle, which the synchronizer cannot see.
-- Re-read: the first window that ends with INT high is taken as a new data-ready. In its
-  last cycle (d + 2H) a DATA read becomes pending with the time base of that cycle as
-  TIME; it carries no flag of its own (not POLLED; OVERRUN, FIRST and the sequence number
-  follow the rules above). A window in which INT is seen low in any cycle, an entry into
-  RUN or POLL and a start of INIT clear the re-read mark.
-- Stuck: a window that ends with INT high while the re-read mark is set (the read before
-  it was itself followed by a window with INT high throughout) raises the stuck event and
-  the sensor enters POLL: a stuck line stays high, where a sample that landed in the first
-  read was cleared by the second. It returns to RUN once INT is seen low for
+- Held high: INT high in every cycle from the read's grant to the end of its window. Only
+  such a window counts below. A window that ends high after INT was seen low since the
+  grant is a new rise (for example a read that started with INT low, and the part's next
+  sample came as it ended): the qualifier serves it as any data-ready, and the window
+  clears the re-read mark.
+- Re-read: the first window that ends with INT held high is taken as a new data-ready. In
+  its last cycle (d + 2H) a DATA read becomes pending (``req_valid_o`` from d + 2H + 1)
+  with the time base of that cycle as TIME; it carries no flag of its own (not POLLED;
+  OVERRUN, FIRST and the sequence number follow the rules above) and does not restart the
+  watchdog. A window in which INT is seen low in any cycle, a window that ends high
+  without INT held high, an entry into RUN or POLL and a start of INIT clear the re-read
+  mark.
+- Stuck: a window that ends with INT held high while the re-read mark is set (the read
+  before it was itself followed by a window with INT held high) raises the stuck event
+  and the sensor enters POLL in the next cycle (d + 2H + 1, d the re-read's response): a
+  stuck line stays high, where a sample that landed in the first read was cleared by the
+  second. A stuck line is so flagged one read later than by a single window, after one
+  frame of the re-read. The sensor returns to RUN once INT is seen low for
   ``glitch_cycles`` consecutive cycles (unless MODE forces polling).
 - POLL: the poll timer first expires POLL_PERIOD cycles after entering POLL and then every
   POLL_PERIOD cycles. Each expiry makes a read pending with POLLED and the current
@@ -671,6 +680,8 @@ FAILED to INIT (REINIT)                        failed_to_init_c             test
 FAILED to DISABLED (enable off)                failed_to_disabled_c         test_top_state_edges.py
 stale sensor, and its next beat                stale_c, stale_recovered_c   test_top_faults.py
 stuck INT, and back to RUN                     stuck_c, stuck_recovered_c   test_top_faults.py
+a sample lands during its own read: re-read,   reread_c,                    test_top_reread.py, test_top_faults.py
+then INT low in RUN                            reread_recovered_c
 init readback failure (FAILED), beat after     init_failed_c,               test_top_faults.py, test_top_state_edges.py
 REINIT; retries, then RUN                      init_failed_recovered_c,
                                                init_retry_recovered_c

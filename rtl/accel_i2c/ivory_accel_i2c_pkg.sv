@@ -56,10 +56,10 @@ package ivory_accel_i2c_pkg;
   // at the edge at which the master releases SDA for the STOP, and a target clears data-ready
   // only once it sees the STOP on the wire. The window's last cycle shows INT through its
   // synchronizer (SyncStages, 2 cycles) as the pin was 50 cycles after that edge: the two
-  // cycles from the response to the window's first cycle make up for the synchronizer. So the
-  // window covers a 300 ns SDA rise of the STOP (15 cycles, the Fast-mode maximum) and leaves
-  // 35 cycles (700 ns) for the target's INT fall after it saw the STOP. Passed as sclk_div:
-  // even and at least MinSclkDiv, as the sensor controller checks.
+  // cycles from the response to the window's first cycle make up for the synchronizer. A
+  // Fast-mode SDA rise (300 ns from 30 % to 70 %) reaches 70 % about 430 ns after the release
+  // with a pull-up, which leaves about 28 cycles (560 ns) for the target's INT fall after it
+  // saw the STOP. Passed as sclk_div: even and at least MinSclkDiv, as the controller checks.
   localparam int unsigned StuckWindowCycles = 50;
 
   // ADXL345 device addresses (ADXL345 data sheet, I2C section).

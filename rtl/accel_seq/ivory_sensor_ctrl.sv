@@ -123,6 +123,10 @@ module ivory_sensor_ctrl
   // Re-read mark: the last stuck window ended with INT high and its sample was read again.
   logic reread_q;
   logic reread_d;
+  // INT high in every cycle since the last DATA grant: only then is a window that ends high
+  // a sample held through the burst (or a stuck line), and not a rise the qualifier serves.
+  logic int_held_q;
+  logic int_held_d;
   logic [LowW-1:0] low_count_q;
   logic [LowW-1:0] low_count_d;
   logic [PollPeriodW-1:0] poll_count_q;
@@ -169,6 +173,7 @@ module ivory_sensor_ctrl
   logic watchdog_running;
   logic watchdog_expired;
   logic stuck_window_end;
+  logic held_window_end;
   logic reread_event;
   logic stuck_detected;
   logic poll_expired;
@@ -219,13 +224,15 @@ module ivory_sensor_ctrl
       || (state_q == SensPoll && (pending_q || outstanding_q));
   assign watchdog_expired = watchdog_running && !watchdog_feed && (watchdog_q == WatchdogLast);
   // The last cycle of a stuck window with INT high in all of its cycles (the window closes at
-  // the first low cycle). The first such window is taken as a sample that the part loaded at
-  // the end of the burst and is read again; the window after that re-read ending high too
-  // means a stuck line (section 6).
+  // the first low cycle). If INT was also high in every cycle since the read's grant, the
+  // first such window is taken as a sample that the part loaded at the end of the burst and is
+  // read again, and the window after that re-read ending so too means a stuck line. INT seen
+  // low since the grant means a new rise, which the qualifier serves (section 6).
   assign stuck_window_end = (state_q == SensRun) && stuck_watch_q && int_sync_i
       && (stuck_count_q == StuckLast);
-  assign reread_event = stuck_window_end && !reread_q;
-  assign stuck_detected = stuck_window_end && reread_q;
+  assign held_window_end = stuck_window_end && int_held_q;
+  assign reread_event = held_window_end && !reread_q;
+  assign stuck_detected = held_window_end && reread_q;
   assign poll_expired = (state_q == SensPoll) && (poll_count_q == '0);
   // A zero period would stop polling altogether; one cycle is the shortest meaningful period.
   assign poll_period = (cfg_i.poll_period == '0) ? PollPeriodMin : cfg_i.poll_period;
@@ -251,6 +258,7 @@ module ivory_sensor_ctrl
     stuck_watch_d = stuck_watch_q;
     stuck_count_d = stuck_count_q;
     reread_d = reread_q;
+    int_held_d = int_held_q && int_sync_i;
     low_count_d = low_count_q;
     poll_count_d = poll_count_q;
     event_d = '0;
@@ -272,6 +280,7 @@ module ivory_sensor_ctrl
         first_d = 1'b0;
         overrun_d = 1'b0;
         polled_d = 1'b0;
+        int_held_d = int_sync_i;
         event_d.sample = 1'b1;
       end
     end else if (done_i) begin
@@ -289,6 +298,10 @@ module ivory_sensor_ctrl
         reread_d = 1'b0;
       end else if (stuck_window_end) begin
         stuck_watch_d = 1'b0;
+        if (!int_held_q) begin
+          // A rise since the grant: a new data-ready, not a held sample.
+          reread_d = 1'b0;
+        end
       end else begin
         stuck_count_d = stuck_count_q + StuckW'(1);
       end
@@ -494,6 +507,7 @@ module ivory_sensor_ctrl
       stuck_watch_q <= 1'b0;
       stuck_count_q <= '0;
       reread_q <= 1'b0;
+      int_held_q <= 1'b0;
       low_count_q <= '0;
       poll_count_q <= '0;
       event_q <= '0;
@@ -518,6 +532,7 @@ module ivory_sensor_ctrl
       stuck_watch_q <= stuck_watch_d;
       stuck_count_q <= stuck_count_d;
       reread_q <= reread_d;
+      int_held_q <= int_held_d;
       low_count_q <= low_count_d;
       poll_count_q <= poll_count_d;
       event_q <= event_d;
@@ -738,9 +753,9 @@ module ivory_sensor_ctrl
 
   // Port-level monitor of the stuck rule (section 6). The window is the 2H (sclk_div) cycles
   // after the response of a DATA read in RUN; the monitor counts it to its end and notes
-  // whether INT (the synchronized level) was high in all of its cycles. high_window_q is the
-  // re-read mark as the ports show it: the last window that ended did so with INT high, and no
-  // window has seen INT low since. Outside RUN there is no window and no mark: entering RUN or
+  // whether INT (the synchronized level) was high in all of its cycles and in every cycle since
+  // the read's grant (held_q). high_window_q is the re-read mark as the ports show it: the last
+  // window that ended did so with INT held high, and no window has seen INT low since. Outside RUN there is no window and no mark: entering RUN or
   // POLL and starting INIT clear the mark, and every way into RUN passes through INIT or POLL.
   localparam int unsigned WindowW = $clog2(CFG.sclk_div + 1);
   localparam logic [WindowW-1:0] WindowLast = WindowW'(CFG.sclk_div - 1);
@@ -750,6 +765,7 @@ module ivory_sensor_ctrl
   logic mon_window_high;
   logic win_open_q;
   logic win_high_q;
+  logic held_q;
   logic [WindowW-1:0] win_count_q;
   logic high_window_q;
   // Registered from the last cycle of a window that ended with INT high and no start in that
@@ -762,12 +778,13 @@ module ivory_sensor_ctrl
 
   assign mon_data_done   = done_i && open_q && open_data_q && status_o.state == SensRun;
   assign mon_window_last = status_o.state == SensRun && win_open_q && win_count_q == WindowLast;
-  assign mon_window_high = mon_window_last && win_high_q && int_sync_i;
+  assign mon_window_high = mon_window_last && win_high_q && int_sync_i && held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_open_q <= 1'b0;
       win_high_q <= 1'b0;
+      held_q <= 1'b0;
       win_count_q <= '0;
       high_window_q <= 1'b0;
       reread_due_q <= 1'b0;
@@ -779,6 +796,11 @@ module ivory_sensor_ctrl
       stuck_due_q <= mon_window_high && high_window_q && !mon_start;
       reread_time_q <= time_i;
       reread_overrun_q <= req_valid_o && !grant_i;
+      if (grant_i && status_o.state inside {SensRun, SensPoll}) begin
+        held_q <= int_sync_i;
+      end else if (!int_sync_i) begin
+        held_q <= 1'b0;
+      end
       if (status_o.state != SensRun) begin
         win_open_q <= 1'b0;
         high_window_q <= 1'b0;
@@ -788,9 +810,7 @@ module ivory_sensor_ctrl
         end
         if (mon_window_last) begin
           win_open_q <= 1'b0;
-          if (mon_window_high) begin
-            high_window_q <= 1'b1;
-          end
+          high_window_q <= mon_window_high;
         end else if (win_open_q) begin
           win_count_q <= win_count_q + WindowW'(1);
           win_high_q  <= win_high_q && int_sync_i;
@@ -882,6 +902,7 @@ module ivory_sensor_ctrl
       assert (!(state_q == SensRun && win_open_q && win_high_q) || stuck_watch_q);
       inv_window_count_f : assert (!win_open_q || win_count_q <= WindowLast);
       inv_reread_f : assert (state_q != SensRun || reread_q == high_window_q);
+      inv_held_f : assert (int_held_q == held_q);
       // The mark is set only as a window ends, so a window already seen low has cleared it.
       inv_window_low_f : assert (!(win_open_q && !win_high_q) || !high_window_q);
       inv_reread_idle_f : assert (!(state_q inside {SensInit, SensPoll, SensFailed}) || !reread_q);
@@ -949,21 +970,21 @@ module ivory_sensor_ctrl
       req_valid_o && mon_maint_req && !mon_start && expect_readback_q |-> readback_as_table)
   else $error("init readback is not of the entry just written");
 
-  // A stuck event only in the cycle after a window that ended with INT high while the window
-  // before it (the one that gave the re-read) had ended so too; and always then, unless the
-  // watchdog expired in that cycle or a start came (section 6).
+  // A stuck event only in the cycle after a window that ended with INT held high (high since
+  // the read's grant) while the window before it (the one that gave the re-read) had ended so
+  // too; and always then, unless the watchdog expired in that cycle or a start came (section 6).
   stuck_after_reread_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       1'b1 |=> event_o.stuck == (stuck_due_q && !event_o.stale))
   else $error("stuck event %0b, stuck due after a re-read %0b", event_o.stuck, stuck_due_q);
 
-  // The first window that ends with INT high makes a DATA read pending, timed at the window's
+  // The first window that ends with INT held high makes a DATA read pending, timed at the window's
   // last cycle, not POLLED, OVERRUN if a read was pending there and not granted.
   reread_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reread_due_q && !event_o.stale |-> (req_valid_o || open_q)
+      1'b1 |=> !reread_due_q || event_o.stale || ((req_valid_o || open_q)
       && req_o.meta.timestamp == reread_time_q && !req_o.meta.flags[FlagPolled]
-      && (!reread_overrun_q || req_o.meta.flags[FlagOverrun]))
+      && (!reread_overrun_q || req_o.meta.flags[FlagOverrun])))
   else $error("no re-read pending with TIME %0d after a window with INT high", reread_time_q);
 
   // Antecedents of the implications above, so a run shows that each one fires.
@@ -989,7 +1010,8 @@ module ivory_sensor_ctrl
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       done_i && open_q && open_counted_q && open_readback_q && readback_differs);
   // The re-read, the re-read whose window then sees INT low (a healthy sensor stays in RUN),
-  // and the stuck event after a re-read.
+  // the stuck event after a re-read, and a window that ends high after INT rose since the
+  // grant (a new data-ready for the qualifier, no re-read).
   reread_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) reread_due_q && !event_o.stale);
   reread_healthy_c :
@@ -997,6 +1019,9 @@ module ivory_sensor_ctrl
       status_o.state == SensRun && high_window_q && win_open_q && !int_sync_i);
   stuck_after_reread_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stuck_due_q && event_o.stuck);
+  rise_since_grant_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      mon_window_last && win_high_q && int_sync_i && !held_q);
 
   if (I2C) begin : gen_i2c_checks
     // One NACK event per NACKed response, in the cycle after it.
