@@ -123,10 +123,14 @@ module ivory_sensor_ctrl
   // Re-read mark: the last stuck window ended with INT high and its sample was read again.
   logic reread_q;
   logic reread_d;
-  // INT high in every cycle since the last DATA grant: only then is a window that ends high
-  // a sample held through the burst (or a stuck line), and not a rise the qualifier serves.
+  // INT high in every cycle since the last DATA grant, and that taken for the window at the
+  // read's response (a read granted during the window must not reload it): only a window of
+  // a read with INT held high is a sample held through the burst (or a stuck line), and not a
+  // rise that the qualifier serves.
   logic int_held_q;
   logic int_held_d;
+  logic window_held_q;
+  logic window_held_d;
   logic [LowW-1:0] low_count_q;
   logic [LowW-1:0] low_count_d;
   logic [PollPeriodW-1:0] poll_count_q;
@@ -230,7 +234,7 @@ module ivory_sensor_ctrl
   // low since the grant means a new rise, which the qualifier serves (section 6).
   assign stuck_window_end = (state_q == SensRun) && stuck_watch_q && int_sync_i
       && (stuck_count_q == StuckLast);
-  assign held_window_end = stuck_window_end && int_held_q;
+  assign held_window_end = stuck_window_end && window_held_q;
   assign reread_event = held_window_end && !reread_q;
   assign stuck_detected = held_window_end && reread_q;
   assign poll_expired = (state_q == SensPoll) && (poll_count_q == '0);
@@ -259,6 +263,7 @@ module ivory_sensor_ctrl
     stuck_count_d = stuck_count_q;
     reread_d = reread_q;
     int_held_d = int_held_q && int_sync_i;
+    window_held_d = window_held_q;
     low_count_d = low_count_q;
     poll_count_d = poll_count_q;
     event_d = '0;
@@ -298,7 +303,7 @@ module ivory_sensor_ctrl
         reread_d = 1'b0;
       end else if (stuck_window_end) begin
         stuck_watch_d = 1'b0;
-        if (!int_held_q) begin
+        if (!window_held_q) begin
           // A rise since the grant: a new data-ready, not a held sample.
           reread_d = 1'b0;
         end
@@ -310,6 +315,7 @@ module ivory_sensor_ctrl
       // The window of 2H cycles starts in the cycle after the read's done_i.
       stuck_watch_d = 1'b1;
       stuck_count_d = '0;
+      window_held_d = int_held_q && int_sync_i;
     end
     if (state_q == SensPoll) begin
       poll_count_d = poll_expired ? poll_period - PollPeriodMin : poll_count_q - PollPeriodMin;
@@ -508,6 +514,7 @@ module ivory_sensor_ctrl
       stuck_count_q <= '0;
       reread_q <= 1'b0;
       int_held_q <= 1'b0;
+      window_held_q <= 1'b0;
       low_count_q <= '0;
       poll_count_q <= '0;
       event_q <= '0;
@@ -533,6 +540,7 @@ module ivory_sensor_ctrl
       stuck_count_q <= stuck_count_d;
       reread_q <= reread_d;
       int_held_q <= int_held_d;
+      window_held_q <= window_held_d;
       low_count_q <= low_count_d;
       poll_count_q <= poll_count_d;
       event_q <= event_d;
@@ -753,10 +761,12 @@ module ivory_sensor_ctrl
 
   // Port-level monitor of the stuck rule (section 6). The window is the 2H (sclk_div) cycles
   // after the response of a DATA read in RUN; the monitor counts it to its end and notes
-  // whether INT (the synchronized level) was high in all of its cycles and in every cycle since
-  // the read's grant (held_q). high_window_q is the re-read mark as the ports show it: the last
-  // window that ended did so with INT held high, and no window has seen INT low since. Outside RUN there is no window and no mark: entering RUN or
-  // POLL and starting INIT clear the mark, and every way into RUN passes through INIT or POLL.
+  // whether INT (the synchronized level) was high in all of its cycles and in every cycle from
+  // the read's grant to its response (held_q, taken into win_held_q at the response).
+  // high_window_q is the re-read mark as the ports show it: the last window that ended did so
+  // with INT held high, and no window has seen INT low since. Outside RUN there is no window
+  // and no mark: entering RUN or POLL and starting INIT clear the mark, and every way into RUN
+  // passes through INIT or POLL.
   localparam int unsigned WindowW = $clog2(CFG.sclk_div + 1);
   localparam logic [WindowW-1:0] WindowLast = WindowW'(CFG.sclk_div - 1);
 
@@ -766,6 +776,7 @@ module ivory_sensor_ctrl
   logic win_open_q;
   logic win_high_q;
   logic held_q;
+  logic win_held_q;
   logic [WindowW-1:0] win_count_q;
   logic high_window_q;
   // Registered from the last cycle of a window that ended with INT high and no start in that
@@ -778,13 +789,14 @@ module ivory_sensor_ctrl
 
   assign mon_data_done   = done_i && open_q && open_data_q && status_o.state == SensRun;
   assign mon_window_last = status_o.state == SensRun && win_open_q && win_count_q == WindowLast;
-  assign mon_window_high = mon_window_last && win_high_q && int_sync_i && held_q;
+  assign mon_window_high = mon_window_last && win_high_q && int_sync_i && win_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_open_q <= 1'b0;
       win_high_q <= 1'b0;
       held_q <= 1'b0;
+      win_held_q <= 1'b0;
       win_count_q <= '0;
       high_window_q <= 1'b0;
       reread_due_q <= 1'b0;
@@ -819,6 +831,7 @@ module ivory_sensor_ctrl
         if (mon_data_done) begin
           win_open_q  <= 1'b1;
           win_high_q  <= 1'b1;
+          win_held_q  <= held_q && int_sync_i;
           win_count_q <= '0;
         end
       end
@@ -903,6 +916,8 @@ module ivory_sensor_ctrl
       inv_window_count_f : assert (!win_open_q || win_count_q <= WindowLast);
       inv_reread_f : assert (state_q != SensRun || reread_q == high_window_q);
       inv_held_f : assert (int_held_q == held_q);
+      inv_window_held_f :
+      assert (!(state_q == SensRun && stuck_watch_q) || window_held_q == win_held_q);
       // The mark is set only as a window ends, so a window already seen low has cleared it.
       inv_window_low_f : assert (!(win_open_q && !win_high_q) || !high_window_q);
       inv_reread_idle_f : assert (!(state_q inside {SensInit, SensPoll, SensFailed}) || !reread_q);
@@ -1021,7 +1036,7 @@ module ivory_sensor_ctrl
   cover property (@(posedge clk_i) disable iff (!rst_ni) stuck_due_q && event_o.stuck);
   rise_since_grant_c :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      mon_window_last && win_high_q && int_sync_i && !held_q);
+      mon_window_last && win_high_q && int_sync_i && !win_held_q);
 
   if (I2C) begin : gen_i2c_checks
     // One NACK event per NACKed response, in the cycle after it.

@@ -9,26 +9,45 @@ registered outputs read at that edge are the outputs in cycle c. time_i is the c
 timestamp_i holds values from STAMP_BASE up, so a TIME taken from the time base cannot be
 mistaken for a qualifier's stamp. level_i stays low: no test enters RUN with INT qualified.
 
-Expected cycles, from section 6 (done_i of a DATA read in RUN in cycle d):
+Expected cycles, from section 6 (a DATA read in RUN granted in cycle g, its done_i in cycle d):
 - The stuck window is cycles d+1 .. d+2H, 2H = sclk_div. int_sync_i in cycle d and in
-  d+2H+1 does not count.
+  d+2H+1 is not in the window.
+- Held high: INT high in every cycle from the read's grant to the end of its window, g ..
+  d+2H. Readings taken where the text leaves the cycle open: "from the read's grant" starts
+  with the cycle in which grant_i is high (INT low in g is low since the grant, INT low only in
+  g-1 is not); "the read" is the read whose done opened the window, so a later grant, such as
+  that of the read a qualify pulse made pending, does not start the count again. The bench
+  holds INT high from a qualify pulse (before the grant) to the done, so its plans give INT in
+  d .. d+2H+1 and, for a held sample or a stuck line, keep it high until the next read's done.
 - The re-read becomes pending in the window's last cycle d+2H, decided by int_sync_i of that
   cycle, so req_valid_o (a registered request; section 13: it falls the cycle after the grant)
   first shows it in d+2H+1. Reading taken where the text leaves it open: "pending in d+2H"
   is the decision at the clock edge that ends d+2H, seen on the outputs from d+2H+1. Its TIME
   is time_i of cycle d+2H; POLLED and OVERRUN clear, FIRST clear (the read before it carried
   FIRST), seq one more than the read granted before it.
-- STUCK: the window after the re-read's done ending with INT high raises event_o.stuck and
-  the state reads POLL, both first in d+2H+1 (the same edge), and no request follows.
+- STUCK: the window after the re-read's done ending with INT held high raises event_o.stuck
+  and the state reads POLL, both first in d+2H+1 (the same edge), and no request follows.
 - Back to RUN: INT low in glitch_cycles consecutive cycles L .. L+G-1 gives RUN from L+G.
-- A window with INT low in any cycle, entering RUN or POLL and starting INIT clear the mark,
-  so the next window with INT high throughout gives a re-read, not STUCK.
+- A window with INT low in any cycle, a window that ends high without INT held high, entering
+  RUN or POLL and starting INIT clear the mark, so the next window held high gives a re-read,
+  not STUCK.
+- A window that ends high after INT was seen low since the grant is a new rise: no re-read,
+  no stuck event. Where the bench stands in for the qualifier (section 5: a pulse in the cycle
+  after glitch_cycles high synchronizer samples, so in r + glitch_cycles for int_sync_i high
+  from cycle r on; once per high run, a bench pulse counting as its run's), the pulse makes
+  one read pending with the pulse's timestamp (OVERRUN clear: no read is pending and ungranted
+  then). A pulse while a read is on the bus shows as a request after that read's done
+  (section 13), so the tests check the number, order and metadata of the grants after the
+  rise, not the cycle of that request. For a rise in d+1 the pulse falls in d+1+glitch_cycles,
+  inside the window (glitch_cycles < 2H), and the stand-in grants the read there.
 - OVERRUN: a qualify pulse in cycle q while the re-read is pending and not granted sets
   OVERRUN and takes timestamp_i of cycle q; the request's metadata shows it from q+1 (the same
   one-edge reading), the class and command stay as they were.
 """
 
 from __future__ import annotations
+
+from dataclasses import dataclass
 
 import cocotb
 import pkg_structs as ps
@@ -56,23 +75,43 @@ RESTART_SETTLE_CYCLES = 3
 WORD_MASK = 0xFFFF_FFFF
 
 
-def window(low_at: int | None = None, before: int = 1, after: int = 0) -> dict[int, int]:
-    """int_sync_i around a done in cycle d, as offsets from d: `before` in d, high in d+1 ..
-    d+2H except in d+low_at (1 .. 2H), `after` in d+2H+1."""
-    plan = {0: before, WINDOW + 1: after}
+@dataclass(frozen=True)
+class Window:
+    """int_sync_i around a DATA done in cycle d: `levels` maps offsets from d (0 .. 2H+1) to the
+    level; after d+2H+1 INT stays high until the next DATA done if `hold`, else it goes back to
+    the bench's default."""
+
+    levels: dict[int, int]
+    hold: bool
+
+
+def window(low_at: int | None = None, before: int = 1, after: int = 1, hold: bool = False) -> Window:
+    """`before` in d, high in d+1 .. d+2H except in d+low_at (1 .. 2H), `after` in d+2H+1."""
+    levels = {0: before, WINDOW + 1: after}
     for offset in range(1, WINDOW + 1):
-        plan[offset] = 0 if offset == low_at else 1
-    return plan
+        levels[offset] = 0 if offset == low_at else 1
+    return Window(levels, hold)
 
 
-# Every window high throughout; INT low in the cycle of the done and after the window, so only
-# d+1 .. d+2H can have made the re-read.
-HIGH = window(before=0, after=0)
+# INT held high: high from the read's grant (the bench holds it high from the qualify pulse,
+# before the grant) through d, the window and d+2H+1, and on until the next read's done, as a
+# sample the part loaded as the burst ended (cleared only by the next read) or a stuck line.
+HELD = window(before=1, after=1, hold=True)
+# Held high through the window, low from d+2H+1 on: d+2H+1 is not in the window.
+HELD_THEN_LOW = window(before=1, after=0)
 # Low only in the last cycle (high in d, which is not in the window).
 LOW_LAST = window(low_at=WINDOW, before=1, after=0)
 # Low only in the first cycle (high in d+2H+1, which is not in the window).
 LOW_FIRST = window(low_at=1, before=1, after=1)
 LOW_MIDDLE = window(low_at=WINDOW // 2, before=1, after=0)
+# A new rise: low in d (the read's own done, the part's next sample arriving as the burst
+# ends), high in d+1 .. d+2H and on until the next read's done.
+RISE_AT_DONE = window(before=0, after=1, hold=True)
+# The part's INT after the read that took its sample: low from the done on.
+ALL_LOW = Window({offset: 0 for offset in range(WINDOW + 2)}, hold=False)
+# Offsets from a DATA grant (cycle g) of one low cycle: in g, or in the middle of the transfer.
+LOW_AT_GRANT = {0: 0}
+LOW_MID_READ = {DATA_LATENCY // 2: 0}
 
 
 class ReReadBench(CtrlBench):
@@ -85,7 +124,17 @@ class ReReadBench(CtrlBench):
         self.int_hold = False  # INT high from a qualify pulse until the next DATA done
         self.int_plan: dict[int, int] = {}
         self.int_log: dict[int, int] = {}
-        self.next_window: dict[int, int] | None = None
+        self.next_window: Window | None = None
+        # Low cycles, as offsets from the next DATA grant, to drive around that grant.
+        self.grant_plan: dict[int, int] | None = None
+        # The qualifier stood in for: a qualify pulse in the cycle after glitch_cycles high
+        # cycles of int_sync_i, once per high run (section 5). A bench pulse counts as the
+        # pulse of the run it falls in.
+        self.auto_qualify = False
+        self.run_high = 0
+        self.run_qualified = False
+        self.auto_qualify_cycles: list[int] = []
+        self.low_in_qualify_cycle = False  # INT low in the cycle of the next bench qualify pulse
         self.trace: dict[int, tuple[bool, dict, int, dict]] = {}
         self.stuck_cycles: list[int] = []
         self.qualify_request: int | None = None
@@ -130,12 +179,22 @@ class ReReadBench(CtrlBench):
                 self.errors.append(f"cycle {cycle}: a request while a granted transfer waits for its done")
             self.valid_before = valid
 
-            qualify = self.qualify_request is not None
-            if qualify:
-                dut.timestamp_i.value = self.qualify_request
-                self.qualify_cycles.append((cycle, self.qualify_request))
+            stamp = None
+            if self.auto_qualify and not self.run_qualified and self.run_high >= GLITCH:
+                stamp = self.new_stamp()
+                self.auto_qualify_cycles.append(cycle)
+            elif self.qualify_request is not None:
+                stamp = self.qualify_request
                 self.qualify_request = None
+            qualify = stamp is not None
+            if qualify:
+                if self.low_in_qualify_cycle:
+                    self.int_plan[cycle] = 0
+                    self.low_in_qualify_cycle = False
+                dut.timestamp_i.value = stamp
+                self.qualify_cycles.append((cycle, stamp))
                 self.int_hold = True
+                self.run_qualified = True
             dut.qualify_i.value = int(qualify)
             dut.restart_i.value = int(self.restart_request)
             if self.restart_request:
@@ -148,19 +207,29 @@ class ReReadBench(CtrlBench):
             grant = valid and self.grant_allowed and not self.outstanding
             done = self.outstanding and not self.hold_done and cycle >= self.done_due
             data_done = done and self.outstanding_cls == ps.CLASS_DATA
+            if grant and request["cls"] == ps.CLASS_DATA and self.grant_plan is not None:
+                for offset, value in self.grant_plan.items():
+                    self.int_plan[cycle + offset] = value
+                self.grant_plan = None
             level = self.int_plan.pop(cycle, 1 if self.int_hold else self.int_default)
             if data_done:
                 self.data_dones.append(cycle)
                 self.int_hold = False
                 if self.next_window is not None:
                     plan = self.next_window
-                    level = plan[0]
-                    for offset, value in plan.items():
+                    level = plan.levels[0]
+                    for offset, value in plan.levels.items():
                         if offset > 0:
                             self.int_plan[cycle + offset] = value
+                    self.int_hold = plan.hold
                     self.next_window = None
             dut.int_sync_i.value = level
             self.int_log[cycle] = level
+            if level:
+                self.run_high += 1
+            else:
+                self.run_high = 0
+                self.run_qualified = False
             dut.grant_i.value = int(grant)
             dut.done_i.value = int(done)
             dut.rdata_i.value = self.done_rdata if done else 0
@@ -188,13 +257,17 @@ class ReReadBench(CtrlBench):
                 self.dut._log.error(text)
             raise AssertionError(f"{error}; problems before it:\n  " + "\n  ".join(self.errors[:30])) from None
 
-    async def qualify(self, what: str) -> tuple[int, int]:
+    def new_stamp(self) -> int:
         stamp = STAMP_BASE + 0x100 + self.stamps
         self.stamps += 1
-        count = len(self.qualify_cycles)
+        return stamp
+
+    async def qualify(self, what: str) -> tuple[int, int]:
+        stamp = self.new_stamp()
         self.qualify_request = stamp
-        await self.wait_for(lambda: len(self.qualify_cycles) > count, f"qualify pulse ({what})", 10)
-        return self.qualify_cycles[-1]
+        await self.wait_for(lambda: any(seen == stamp for _, seen in self.qualify_cycles), f"qualify pulse ({what})",
+                            10)
+        return next(pair for pair in self.qualify_cycles if pair[1] == stamp)
 
     async def restart(self, what: str) -> int:
         count = len(self.restart_cycles)
@@ -279,7 +352,7 @@ async def start_run(dut, seed_name: str) -> tuple[ReReadBench, int]:
     return bench, entered
 
 
-async def read_on_qualify(bench: ReReadBench, plan: dict[int, int], what: str, first: int = 0,
+async def read_on_qualify(bench: ReReadBench, plan: Window, what: str, first: int = 0,
                           withhold_after_grant: bool = False) -> int:
     """A qualify pulse, its DATA read (checked) granted at once, the window plan after its done.
     Returns the done cycle d."""
@@ -343,13 +416,69 @@ async def expect_stuck(bench: ReReadBench, done: int, what: str) -> int:
     return stuck
 
 
+async def expect_served_read(bench: ReReadBench, read_grant: int, done: int, rise: int, what: str) -> int:
+    """A new rise of INT in cycle `rise` during or just after the read granted in `read_grant`
+    (its done in `done`): the qualifier stand-in pulses in rise + glitch_cycles, and exactly one
+    read follows: the one that pulse made pending, with its timestamp, not POLLED, not OVERRUN (no read was pending
+    and ungranted at the pulse), not FIRST. INT goes low at its done (the part clears data-ready
+    as the read ends). Until its window and the quiet time have passed: no other DATA grant
+    after `read_grant`, no stuck event, RUN throughout. Returns the served read's done."""
+    pulse_due = rise + GLITCH
+    await bench.wait_for(lambda: any(cycle >= rise for cycle in bench.auto_qualify_cycles),
+                         f"qualifier pulse ({what})", READ_LIMIT)
+    pulse = next(cycle for cycle in bench.auto_qualify_cycles if cycle >= rise)
+    if pulse != pulse_due:
+        bench.errors.append(f"{what}: the bench's qualifier pulsed in {pulse}, expected {pulse_due} (rise in {rise})")
+    stamp = dict(bench.qualify_cycles)[pulse]
+    granted, request = await bench.wait_grant(pulse + 1, what)
+    bench.check_data_request(request, f"{what}, read of the new rise", stamp, first=0)
+    bench.next_window = ALL_LOW
+    served_done = await bench.wait_data_done(granted, f"{what}: read of the new rise")
+    end = served_done + WINDOW + QUIET_CYCLES
+    await bench.until(end, what)
+    grants = [(cycle, f"0x{req['meta']['timestamp']:08X}") for cycle, req in bench.data_grants()
+              if read_grant < cycle <= end]
+    if [cycle for cycle, _ in grants] != [granted]:
+        bench.errors.append(f"{what}: DATA grants (cycle, TIME) after the read granted in {read_grant}: {grants},"
+                            f" expected only the read of the qualify pulse in {pulse}, granted in {granted} (no"
+                            f" re-read; that read's done in {done}, d+2H = {done + WINDOW})")
+    stuck = [cycle for cycle in bench.stuck_cycles if read_grant < cycle <= end]
+    if stuck:
+        bench.errors.append(f"{what}: stuck events in cycles {stuck} (that read's done in {done}, d+2H+1 ="
+                            f" {done + WINDOW + 1}; the read of the pulse granted in {granted})")
+    not_run = [cycle for cycle in range(read_grant, end + 1) if bench.trace[cycle][2] != ps.STATE_RUN]
+    if not_run:
+        bench.errors.append(f"{what}: state {bench.trace[not_run[0]][2]} in cycle {not_run[0]}, expected RUN")
+    return served_done
+
+
+async def settle(bench: ReReadBench, what: str):
+    """Before the next round: no request and no transfer, and the window of the last read over,
+    so that a read the design made against the text does not run into the next round's checks
+    (the round that saw it has already reported it)."""
+    await bench.wait_for(lambda: not bench.outstanding and not bench.trace[bench.cycle][0]
+                         and bench.data_dones and bench.cycle > bench.data_dones[-1] + WINDOW + 1,
+                         f"no request and no transfer ({what})", 3 * READ_LIMIT)
+
+
+async def follow_with_reread(bench: ReReadBench, what: str):
+    """A read whose window is held high: a re-read, not STUCK (the mark was clear), and the
+    re-read's window low in its last cycle: nothing more."""
+    done = await read_on_qualify(bench, HELD, f"{what}: read held high")
+    appear = await expect_reread(bench, done, f"{what}: window held high")
+    bench.next_window = LOW_LAST
+    reread_done = await bench.wait_data_done(appear, f"{what}: re-read")
+    await expect_quiet(bench, reread_done, f"{what}: re-read's window low in d+2H")
+
+
 # Tests -------------------------------------------------------------------------------------
 
 
 @cocotb.test()
 async def window_not_high_throughout(dut):
-    """INT low in only the last (d+2H), only the first (d+1) or one middle cycle of the window:
-    no re-read, no stuck event, RUN. High in d or in d+2H+1 outside the window changes nothing."""
+    """INT low in only the last (d+2H), only the first (d+1) or one middle cycle of the window,
+    high from the read's grant otherwise: no re-read, no stuck event, RUN. High in d or in d+2H+1
+    outside the window changes nothing."""
     bench, _ = await start_run(dut, "window_not_high_throughout")
     for number, (plan, name) in enumerate(((LOW_LAST, "low in d+2H only"), (LOW_FIRST, "low in d+1 only"),
                                            (LOW_MIDDLE, "low in d+H only"))):
@@ -362,30 +491,34 @@ async def window_not_high_throughout(dut):
 
 @cocotb.test()
 async def window_high_rereads(dut):
-    """INT high in all 2H cycles of the window after a read (low in d and d+2H+1): a re-read in
-    d+2H+1 with TIME = time_i of d+2H, no flags, seq + 1, no stuck, RUN. Its own window low in
-    the last cycle: nothing more."""
+    """INT held high from the read's grant through the 2H cycles of its window: a re-read in
+    d+2H+1 with TIME = time_i of d+2H, no flags, seq + 1, no stuck, RUN. Its own window, held
+    high but low in the last cycle: nothing more. Twice: INT high on after the window, and low
+    from d+2H+1 (not in the window; the re-read's grant then sees INT low, and its window is low
+    too)."""
     bench, _ = await start_run(dut, "window_high_rereads")
-    done = await read_on_qualify(bench, HIGH, "first read", first=1)
-    appear = await expect_reread(bench, done, "first window high")
-    bench.next_window = LOW_LAST
-    reread_done = await bench.wait_data_done(appear, "re-read")
-    await expect_quiet(bench, reread_done, "re-read's window low in d+2H")
-    if bench.stuck_cycles or any(state != ps.STATE_RUN for cycle, state, _ in bench.states if cycle > done):
+    for number, (plan, name) in enumerate(((HELD, "INT high on"), (HELD_THEN_LOW, "INT low from d+2H+1"))):
+        done = await read_on_qualify(bench, plan, f"round {number}", first=int(number == 0))
+        appear = await expect_reread(bench, done, f"round {number}: window held high, {name}")
+        bench.next_window = LOW_LAST
+        reread_done = await bench.wait_data_done(appear, f"round {number}: re-read")
+        await expect_quiet(bench, reread_done, f"round {number}: re-read's window low in d+2H")
+    first_done = bench.data_dones[0]
+    if bench.stuck_cycles or any(state != ps.STATE_RUN for cycle, state, _ in bench.states if cycle > first_done):
         bench.errors.append(f"stuck events {bench.stuck_cycles}, states {bench.states}: expected RUN throughout")
     bench.report()
 
 
 @cocotb.test()
 async def reread_window_high_stuck(dut):
-    """The re-read's window high too: stuck event and POLL in d2+2H+1, no request. INT then low
-    for glitch_cycles: RUN; entering RUN cleared the mark, so a window high throughout gives a
-    re-read again, not STUCK."""
+    """The re-read's window held high too (INT high from the re-read's grant on): stuck event
+    and POLL in d2+2H+1, no request. INT then low for glitch_cycles: RUN; entering RUN cleared
+    the mark, so a window held high gives a re-read again, not STUCK."""
     bench, _ = await start_run(dut, "reread_window_high_stuck")
-    done = await read_on_qualify(bench, HIGH, "first read", first=1)
-    appear = await expect_reread(bench, done, "first window high")
-    # A stuck line: high in the re-read's window and after it.
-    stuck_plan = window(before=0, after=1)
+    done = await read_on_qualify(bench, HELD, "first read", first=1)
+    appear = await expect_reread(bench, done, "first window held high")
+    # A stuck line: high through the re-read (HELD holds it until its done), its window and after.
+    stuck_plan = window(before=1, after=1)
     bench.next_window = stuck_plan
     bench.int_default = 1
     reread_done = await bench.wait_data_done(appear, "re-read")
@@ -405,8 +538,8 @@ async def reread_window_high_stuck(dut):
     if bench.data_grants()[-1][0] != appear:
         bench.errors.append(f"DATA grants {[c for c, _ in bench.data_grants()]}: none expected after the re-read"
                             " while in POLL")
-    done = await read_on_qualify(bench, HIGH, "read after POLL")
-    appear = await expect_reread(bench, done, "window high after POLL and RUN")
+    done = await read_on_qualify(bench, HELD, "read after POLL")
+    appear = await expect_reread(bench, done, "window held high after POLL and RUN")
     bench.next_window = LOW_LAST
     reread_done = await bench.wait_data_done(appear, "second re-read")
     await expect_quiet(bench, reread_done, "second re-read's window low")
@@ -417,13 +550,14 @@ async def reread_window_high_stuck(dut):
 
 @cocotb.test()
 async def reread_window_low_clears_mark(dut):
-    """The re-read's window with INT low in one cycle (middle, first, last in three rounds): no
-    stuck event, RUN, and the mark is cleared: the next window high throughout gives a re-read."""
+    """The re-read's window with INT low in one cycle (middle, first, last in three rounds; high
+    from the re-read's grant otherwise): no stuck event, RUN, and the mark is cleared: the next
+    window held high gives a re-read."""
     bench, _ = await start_run(dut, "reread_window_low_clears_mark")
     for number, (plan, name) in enumerate(((LOW_MIDDLE, "low in d2+H"), (LOW_FIRST, "low in d2+1"),
                                            (LOW_LAST, "low in d2+2H"))):
-        done = await read_on_qualify(bench, HIGH, f"round {number}", first=int(number == 0))
-        appear = await expect_reread(bench, done, f"round {number}: window high")
+        done = await read_on_qualify(bench, HELD, f"round {number}", first=int(number == 0))
+        appear = await expect_reread(bench, done, f"round {number}: window held high")
         bench.next_window = plan
         reread_done = await bench.wait_data_done(appear, f"round {number}: re-read")
         await expect_quiet(bench, reread_done, f"round {number}: re-read's window {name}")
@@ -436,12 +570,12 @@ async def reread_window_low_clears_mark(dut):
 async def restart_clears_mark(dut):
     """restart_i while the re-read waits for its grant (withdrawn, INIT), and while it is on the
     bus (INIT after its done, whose window does not count): after each INIT, RUN, the first read
-    carries FIRST and its window high throughout gives a re-read, not STUCK. INIT always ends in
+    carries FIRST and its window held high gives a re-read, not STUCK. INIT always ends in
     an entry into RUN or POLL, which clears the mark as well, so the ports cannot tell which of
     the two cleared it."""
     bench, _ = await start_run(dut, "restart_clears_mark")
     # Round 1: the re-read pending, not granted.
-    done = await read_on_qualify(bench, HIGH, "round 1", first=1, withhold_after_grant=True)
+    done = await read_on_qualify(bench, HELD, "round 1", first=1, withhold_after_grant=True)
     appear = done + WINDOW + 1
     await bench.until(appear + 3, "round 1: re-read pending")
     if not bench.trace[appear][0]:
@@ -453,26 +587,26 @@ async def restart_clears_mark(dut):
     await bench.until(restarted + RESTART_SETTLE_CYCLES, "round 1: restart taken")
     bench.grant_allowed = True
     await bench.reach_run(restarted, "round 1: init after the restart")
-    done = await read_on_qualify(bench, HIGH, "round 1: read after INIT", first=1)
-    appear = await expect_reread(bench, done, "round 1: window high after INIT")
+    done = await read_on_qualify(bench, HELD, "round 1: read after INIT", first=1)
+    appear = await expect_reread(bench, done, "round 1: window held high after INIT")
     bench.next_window = LOW_LAST
     reread_done = await bench.wait_data_done(appear, "round 1: re-read")
     await expect_quiet(bench, reread_done, "round 1: re-read's window low")
     # Round 2: the re-read granted and on the bus when the restart comes.
-    done = await read_on_qualify(bench, HIGH, "round 2")
-    appear = await expect_reread(bench, done, "round 2: window high", follow_on_bus=False)
+    done = await read_on_qualify(bench, HELD, "round 2")
+    appear = await expect_reread(bench, done, "round 2: window held high", follow_on_bus=False)
     await bench.until(appear + 5, "round 2: re-read on the bus")
     restarted = await bench.restart("round 2, re-read on the bus")
-    # The re-read's done comes in INIT; a window high throughout after it must not count.
-    bench.next_window = HIGH
+    # The re-read's done comes in INIT; INT held high after it must not count.
+    bench.next_window = HELD
     reread_done = await bench.wait_data_done(restarted, "round 2: re-read")
     await bench.reach_run(reread_done, "round 2: init after the restart")
     after_restart = [cycle for cycle, _ in bench.granted if cycle > restarted]
     if not after_restart or after_restart[0] <= reread_done:
         bench.errors.append(f"round 2: grants after the restart in {after_restart[:3]}: the first expected after"
                             f" the re-read's done in {reread_done}")
-    done = await read_on_qualify(bench, HIGH, "round 2: read after INIT", first=1)
-    appear = await expect_reread(bench, done, "round 2: window high after INIT")
+    done = await read_on_qualify(bench, HELD, "round 2: read after INIT", first=1)
+    appear = await expect_reread(bench, done, "round 2: window held high after INIT")
     bench.next_window = LOW_FIRST
     reread_done = await bench.wait_data_done(appear, "round 2: re-read")
     await expect_quiet(bench, reread_done, "round 2: re-read's window low")
@@ -484,15 +618,15 @@ async def restart_clears_mark(dut):
 @cocotb.test()
 async def force_poll_clears_mark(dut):
     """MODE (force_poll) set while the re-read is on the bus: POLL; the re-read's done in POLL
-    opens no window (high throughout, no stuck); MODE clear and INT low: RUN; the next window
-    high throughout gives a re-read, not STUCK."""
+    opens no window (INT held high through d2+2H, no stuck); MODE clear and INT low: RUN; the
+    next window held high gives a re-read, not STUCK."""
     bench, _ = await start_run(dut, "force_poll_clears_mark")
-    done = await read_on_qualify(bench, HIGH, "first read", first=1)
-    appear = await expect_reread(bench, done, "first window high", follow_on_bus=False)
+    done = await read_on_qualify(bench, HELD, "first read", first=1)
+    appear = await expect_reread(bench, done, "first window held high", follow_on_bus=False)
     await bench.until(appear + 5, "re-read on the bus")
     changed = await bench.set_force_poll(1, "MODE set")
     await bench.wait_for(lambda: bench.state_now() == ps.STATE_POLL, "POLL after MODE set", STATE_LIMIT)
-    bench.next_window = HIGH
+    bench.next_window = HELD_THEN_LOW
     reread_done = await bench.wait_data_done(changed, "re-read")
     if bench.trace[reread_done][2] != ps.STATE_POLL:
         bench.errors.append(f"state {bench.trace[reread_done][2]} at the re-read's done in {reread_done},"
@@ -502,8 +636,8 @@ async def force_poll_clears_mark(dut):
     await bench.wait_for(lambda: bench.state_now() == ps.STATE_RUN, "RUN after MODE clear", STATE_LIMIT)
     if bench.states[-1][0] <= cleared:
         bench.errors.append(f"RUN in cycle {bench.states[-1][0]}, before MODE cleared in {cleared}")
-    done = await read_on_qualify(bench, HIGH, "read after POLL")
-    appear = await expect_reread(bench, done, "window high after POLL")
+    done = await read_on_qualify(bench, HELD, "read after POLL")
+    appear = await expect_reread(bench, done, "window held high after POLL")
     bench.next_window = LOW_LAST
     reread_done = await bench.wait_data_done(appear, "second re-read")
     await expect_quiet(bench, reread_done, "second re-read's window low")
@@ -518,7 +652,7 @@ async def overrun_while_reread_pending(dut):
     timestamp from the next cycle on, class and command unchanged, one read granted; the read
     after it has OVERRUN clear."""
     bench, _ = await start_run(dut, "overrun_while_reread_pending")
-    done = await read_on_qualify(bench, HIGH, "first read", first=1, withhold_after_grant=True)
+    done = await read_on_qualify(bench, HELD, "first read", first=1, withhold_after_grant=True)
     appear = done + WINDOW + 1
     await bench.until(appear + 4, "re-read pending")
     if not bench.trace[appear][0]:
@@ -555,6 +689,127 @@ async def overrun_while_reread_pending(dut):
     if len(bench.data_grants()) != 3 or bench.stuck_cycles:
         bench.errors.append(f"DATA grants in cycles {[c for c, _ in bench.data_grants()]}, stuck events"
                             f" {bench.stuck_cycles}: expected three reads and no stuck event")
+    bench.report()
+
+
+@cocotb.test()
+async def low_before_grant_rereads(dut):
+    """The first cycle that counts for "held high" is the grant's: INT low only in the cycle
+    before the grant (the qualify pulse's cycle, g-1), high from g through the window: a re-read
+    in d+2H+1 as for any window held high."""
+    bench, _ = await start_run(dut, "low_before_grant_rereads")
+    bench.low_in_qualify_cycle = True
+    qualified, stamp = await bench.qualify("INT low in the qualify cycle")
+    granted, request = await bench.wait_grant(qualified, "read on qualify")
+    bench.check_data_request(request, "read on qualify", stamp, first=1)
+    if granted != qualified + 1 or bench.int_log[qualified] != 0 or bench.int_log[granted] != 1:
+        bench.errors.append(f"bench: qualify in {qualified}, grant in {granted}, INT {bench.int_log[qualified]} then"
+                            f" {bench.int_log[granted]}: expected the grant in the next cycle, INT low then high")
+    bench.next_window = HELD
+    done = await bench.wait_data_done(granted, "read on qualify")
+    appear = await expect_reread(bench, done, "INT low only before the grant")
+    bench.next_window = LOW_LAST
+    reread_done = await bench.wait_data_done(appear, "re-read")
+    await expect_quiet(bench, reread_done, "re-read's window low in d+2H")
+    if bench.stuck_cycles:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}")
+    bench.report()
+
+
+@cocotb.test()
+async def rise_since_grant_no_reread(dut):
+    """INT low in one cycle between the read's grant and its done (the grant's cycle g, the
+    middle of the transfer, the done's cycle d; three rounds), high from then through d+1 ..
+    d+2H: a new rise, not a held sample: no re-read, no stuck event, RUN, nothing requested to
+    the quiet time's end (the bench gives no qualify pulse here). The mark is not set: the next
+    window held high gives a re-read, not STUCK."""
+    bench, _ = await start_run(dut, "rise_since_grant_no_reread")
+    rounds = ((LOW_AT_GRANT, window(before=1, after=0), "low in g"),
+              (LOW_MID_READ, window(before=1, after=0), f"low in g+{DATA_LATENCY // 2}"),
+              (None, window(before=0, after=0), "low in d"))
+    for number, (grant_plan, plan, name) in enumerate(rounds):
+        what = f"round {number} ({name})"
+        bench.grant_plan = grant_plan
+        done = await read_on_qualify(bench, plan, what, first=int(number == 0))
+        granted = [cycle for cycle, _ in bench.data_grants()][-1]
+        await expect_quiet(bench, done, f"{what}: window high after INT low since the grant")
+        lows = [cycle for cycle in range(granted, done + WINDOW + 1) if bench.int_log[cycle] == 0]
+        if len(lows) != 1 or any(bench.int_log[cycle] != 1 for cycle in range(done + 1, done + WINDOW + 1)):
+            bench.errors.append(f"bench, {what}: INT low in {lows} from the grant in {granted} to d+2H, d = {done}")
+        await settle(bench, what)
+        await follow_with_reread(bench, f"{what}, then")
+        await settle(bench, f"{what}, then")
+    if bench.stuck_cycles:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}")
+    bench.report()
+
+
+@cocotb.test()
+async def rise_since_grant_qualified(dut):
+    """The same rises with the qualifier stood in for (a pulse glitch_cycles after the rise,
+    section 5), as the part makes them: INT low in the read's grant cycle g, or in the middle of
+    the transfer (the next sample arrives during the read; the pulse comes while the read is on
+    the bus), or in its done's cycle d (the sample arrives as the burst ends; the pulse, in
+    d+1+glitch_cycles, falls inside the window and its read is granted there). Exactly one read
+    follows the rise, the qualifier's, with its timestamp; no re-read of the first read's
+    window, no stuck event, RUN. Then a window held high gives a re-read, not STUCK."""
+    bench, _ = await start_run(dut, "rise_since_grant_qualified")
+    bench.auto_qualify = True
+    rounds = ((LOW_AT_GRANT, window(before=1, after=1, hold=True), "low in g"),
+              (LOW_MID_READ, window(before=1, after=1, hold=True), f"low in g+{DATA_LATENCY // 2}"),
+              (None, RISE_AT_DONE, "low in d"))
+    for number, (grant_plan, plan, name) in enumerate(rounds):
+        what = f"round {number} ({name})"
+        bench.grant_plan = grant_plan
+        done = await read_on_qualify(bench, plan, what, first=int(number == 0))
+        granted = [cycle for cycle, _ in bench.data_grants()][-1]
+        low = max(cycle for cycle in range(granted, done + 1) if bench.int_log[cycle] == 0)
+        await expect_served_read(bench, granted, done, low + 1, what)
+        await settle(bench, what)
+    bench.auto_qualify = False
+    await follow_with_reread(bench, "after the rounds")
+    await settle(bench, "after the rounds")
+    if bench.stuck_cycles:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}")
+    bench.report()
+
+
+@cocotb.test()
+async def rise_since_reread_grant(dut):
+    """After a re-read (the mark set), INT low in one cycle between the re-read's grant and its
+    done, high through its window (d2+1 .. d2+2H): no STUCK, RUN, and the mark cleared: the next
+    window held high gives a re-read, not STUCK. Three rounds: low in the re-read's grant cycle
+    (no qualify pulse, the window decision alone); low in the middle of the re-read and low in
+    d2, each with the qualifier stood in for: exactly one read follows the rise, the
+    qualifier's, with its timestamp."""
+    bench, _ = await start_run(dut, "rise_since_reread_grant")
+    rounds = ((LOW_AT_GRANT, window(before=1, after=0), False, "low in the re-read's grant cycle"),
+              (LOW_MID_READ, window(before=1, after=1, hold=True), True,
+               f"low in g2+{DATA_LATENCY // 2}, qualified"),
+              (None, RISE_AT_DONE, True, "low in d2, qualified"))
+    for number, (grant_plan, plan, qualified, name) in enumerate(rounds):
+        what = f"round {number} ({name})"
+        done = await read_on_qualify(bench, HELD, what, first=int(number == 0))
+        bench.grant_plan = grant_plan
+        bench.auto_qualify = qualified
+        appear = await expect_reread(bench, done, f"{what}: first window held high")
+        bench.next_window = plan
+        reread_done = await bench.wait_data_done(appear, f"{what}: re-read")
+        await bench.until(reread_done + WINDOW + 1, f"{what}: re-read's window")
+        lows = [cycle for cycle in range(appear, reread_done + WINDOW + 1) if bench.int_log[cycle] == 0]
+        if len(lows) != 1:
+            bench.errors.append(f"bench, {what}: INT low in {lows} from the re-read's grant in {appear} to d2+2H,"
+                                f" d2 = {reread_done}")
+        if qualified:
+            await expect_served_read(bench, appear, reread_done, lows[-1] + 1, f"{what}: after the re-read")
+        else:
+            await expect_quiet(bench, reread_done, f"{what}: re-read's window high after INT low since its grant")
+        bench.auto_qualify = False
+        await settle(bench, what)
+        await follow_with_reread(bench, f"{what}, then")
+        await settle(bench, f"{what}, then")
+    if bench.stuck_cycles:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}: no window was held high after a re-read")
     bench.report()
 
 
@@ -598,3 +853,19 @@ def test_force_poll_clears_mark():
 
 def test_overrun_while_reread_pending():
     _run("overrun_while_reread_pending")
+
+
+def test_low_before_grant_rereads():
+    _run("low_before_grant_rereads")
+
+
+def test_rise_since_grant_no_reread():
+    _run("rise_since_grant_no_reread")
+
+
+def test_rise_since_grant_qualified():
+    _run("rise_since_grant_qualified")
+
+
+def test_rise_since_reread_grant():
+    _run("rise_since_reread_grant")
