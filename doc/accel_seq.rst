@@ -310,11 +310,21 @@ Details:
   registers during a burst and loads a sample that arrived meanwhile as the burst ends, so
   DATA_READY is set again as the read clears it and INT stays high, or drops for less than
   a cycle, which the synchronizer cannot see.
-- Held high: INT high in every cycle from the read's grant to the end of its window. Only
-  such a window counts below. A window that ends high after INT was seen low since the
-  grant is a new rise (for example a read that started with INT low, and the part's next
-  sample came as it ended): the qualifier serves it as any data-ready, and the window
-  clears the re-read mark.
+- Held high: INT high in every cycle from the grant of the read whose response opened the
+  window to the end of the window. Only such a window counts below. A window that ends
+  high after INT was seen low since that grant is a new rise (for example a read that
+  started with INT low, and the part's next sample came as it ended): the qualifier serves
+  it as any data-ready, and the window clears the re-read mark. A DATA read of the sensor
+  granted during the window (one a qualify pulse made pending) ends the window with no
+  verdict and leaves the mark as it is: that read takes whatever the part loaded, and its
+  own window decides.
+- What the rule assumes of the part: it drops INT within the window, that is by 2H cycles
+  after nCS rose as the window's last cycle sees the pin (240 ns at the default; a part
+  slower than that has each sample read twice); and its sample period is longer than the
+  read, the re-read and the reads of other sensors granted between them, or a sample that
+  lands in both reads is taken for a stuck line. At 3200 Hz the second holds at every
+  sensor count for SCLK of 2 MHz or more (``sclk_div`` up to 24), the rate the data sheet
+  asks for at 3200 Hz.
 - Re-read: the first window that ends with INT held high is taken as a new data-ready. In
   its last cycle (d + 2H) a DATA read becomes pending (``req_valid_o`` from d + 2H + 1)
   with the time base of that cycle as TIME; it carries no flag of its own (not POLLED;
@@ -680,8 +690,8 @@ FAILED to INIT (REINIT)                        failed_to_init_c             test
 FAILED to DISABLED (enable off)                failed_to_disabled_c         test_top_state_edges.py
 stale sensor, and its next beat                stale_c, stale_recovered_c   test_top_faults.py
 stuck INT, and back to RUN                     stuck_c, stuck_recovered_c   test_top_faults.py
-a sample lands during its own read: re-read,   reread_c,                    test_top_reread.py, test_top_faults.py
-then INT low in RUN                            reread_recovered_c
+a sample lands during its own read: re-read,   sample_in_own_read_c,        test_top_reread.py, test_top_faults.py
+then INT low in RUN                            sample_in_own_read_run_c
 init readback failure (FAILED), beat after     init_failed_c,               test_top_faults.py, test_top_state_edges.py
 REINIT; retries, then RUN                      init_failed_recovered_c,
                                                init_retry_recovered_c

@@ -231,8 +231,10 @@ module ivory_sensor_ctrl
   // the first low cycle). If INT was also high in every cycle since the read's grant, the
   // first such window is taken as a sample that the part loaded at the end of the burst and is
   // read again, and the window after that re-read ending so too means a stuck line. INT seen
-  // low since the grant means a new rise, which the qualifier serves (section 6).
-  assign stuck_window_end = (state_q == SensRun) && stuck_watch_q && int_sync_i
+  // low since the grant means a new rise, which the qualifier serves. A DATA read granted
+  // during the window ends it with no verdict: that read takes whatever the part loaded, and
+  // its own window decides (section 6).
+  assign stuck_window_end = (state_q == SensRun) && stuck_watch_q && int_sync_i && !grant_i
       && (stuck_count_q == StuckLast);
   assign held_window_end = stuck_window_end && window_held_q;
   assign reread_event = held_window_end && !reread_q;
@@ -301,6 +303,9 @@ module ivory_sensor_ctrl
         // INT seen low: the read before was healthy, and so was the one before a re-read.
         stuck_watch_d = 1'b0;
         reread_d = 1'b0;
+      end else if (grant_i) begin
+        // The next read is on its way: it clears a held sample, its window decides.
+        stuck_watch_d = 1'b0;
       end else if (stuck_window_end) begin
         stuck_watch_d = 1'b0;
         if (!window_held_q) begin
@@ -787,8 +792,9 @@ module ivory_sensor_ctrl
   logic [TimeW-1:0] reread_time_q;
   logic reread_overrun_q;
 
-  assign mon_data_done   = done_i && open_q && open_data_q && status_o.state == SensRun;
-  assign mon_window_last = status_o.state == SensRun && win_open_q && win_count_q == WindowLast;
+  assign mon_data_done = done_i && open_q && open_data_q && status_o.state == SensRun;
+  assign mon_window_last = status_o.state == SensRun && win_open_q && win_count_q == WindowLast
+      && !grant_i;
   assign mon_window_high = mon_window_last && win_high_q && int_sync_i && win_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -820,7 +826,10 @@ module ivory_sensor_ctrl
         if (win_open_q && !int_sync_i) begin
           high_window_q <= 1'b0;
         end
-        if (mon_window_last) begin
+        if (win_open_q && grant_i) begin
+          // A DATA grant ends the window with no verdict.
+          win_open_q <= 1'b0;
+        end else if (mon_window_last) begin
           win_open_q <= 1'b0;
           high_window_q <= mon_window_high;
         end else if (win_open_q) begin
