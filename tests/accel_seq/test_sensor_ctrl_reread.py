@@ -40,6 +40,15 @@ Expected cycles, from section 6 (a DATA read in RUN granted in cycle g, its done
   (section 13), so the tests check the number, order and metadata of the grants after the
   rise, not the cycle of that request. For a rise in d+1 the pulse falls in d+1+glitch_cycles,
   inside the window (glitch_cycles < 2H), and the stand-in grants the read there.
+- A DATA read R2 granted in cycle g2 during the window of the read R1 (d1+1 <= g2 <= d1+2H;
+  R2 made pending by a qualify pulse while R1 was on the bus, so req_valid_o shows it from
+  d1+1, and the stand-in holds the grant to the planned cycle) ends R1's window with no
+  verdict: no re-read and no stuck event from it, the re-read mark as it was. Reading taken
+  where the text leaves the cycle open: a grant in d1+2H, the window's last cycle, is a grant
+  during the window, so it wins over that cycle's verdict. R2's own window decides, held high
+  counted from g2: mark clear, a re-read first seen in d2+2H+1 with TIME = time_i of d2+2H;
+  mark set (R1 a re-read), the stuck event and POLL in d2+2H+1; INT low in R2's window,
+  nothing, RUN, and the mark cleared.
 - OVERRUN: a qualify pulse in cycle q while the re-read is pending and not granted sets
   OVERRUN and takes timestamp_i of cycle q; the request's metadata shows it from q+1 (the same
   one-edge reading), the class and command stay as they were.
@@ -146,6 +155,8 @@ class ReReadBench(CtrlBench):
         self.cfg_cycles: list[int] = []
         self.outstanding_cls = None
         self.data_dones: list[int] = []
+        # No grant before this cycle (None: no limit); places a grant in an exact cycle.
+        self.grant_from: int | None = None
 
     def cfg_word(self) -> int:
         entries = [dict(enable=1, addr=entry.addr, data=entry.data, mask=entry.mask) for entry in self.table]
@@ -204,7 +215,8 @@ class ReReadBench(CtrlBench):
                 dut.cfg_i.value = self.cfg_word()
                 self.cfg_cycles.append(cycle)
                 self.cfg_request = False
-            grant = valid and self.grant_allowed and not self.outstanding
+            grant = (valid and self.grant_allowed and not self.outstanding
+                     and (self.grant_from is None or cycle >= self.grant_from))
             done = self.outstanding and not self.hold_done and cycle >= self.done_due
             data_done = done and self.outstanding_cls == ps.CLASS_DATA
             if grant and request["cls"] == ps.CLASS_DATA and self.grant_plan is not None:
@@ -813,6 +825,162 @@ async def rise_since_reread_grant(dut):
     bench.report()
 
 
+# Cycles after a read's done (d) in which the stand-in grants the next read, inside the window
+# d+1 .. d+2H: its first, a middle and its last cycle.
+WINDOW_GRANT_OFFSETS = ((1, "d+1"), (WINDOW // 2, "d+H"), (WINDOW, "d+2H"))
+# A stuck line's window: high in d .. d+2H+1, the bench's default (then high) after it.
+STUCK_LINE = window(before=1, after=1)
+
+
+async def read_granted_in_window(bench: ReReadBench, first_grant: int, offset: int, what: str,
+                                 second_plan: Window) -> tuple[int, int, int]:
+    """R1 granted in `first_grant` with INT held high (the bench holds it from a qualify pulse,
+    or from the window that made R1 a re-read): a qualify pulse while R1 is on the bus makes R2
+    pending; R1's window held high (HELD); the stand-in grants R2 in d1+offset, inside R1's
+    window. R2's window follows `second_plan`. Checks R2's request (pending from d1+1, class and
+    command stable, the pulse's timestamp, no flags) and, from d1+1 to R2's done, RUN and no stuck
+    event (a request while R2 is on the bus is the bench's error). Returns (d1, g2, d2)."""
+    await bench.until(first_grant + 5, f"{what}: R1 on the bus")
+    if not bench.outstanding or bench.granted[-1][0] != first_grant:
+        bench.errors.append(f"{what}: R1 granted in {first_grant} is not on the bus in cycle {bench.cycle}")
+    qualified, stamp = await bench.qualify(f"{what}: R2's data-ready while R1 is on the bus")
+    first_done_due = bench.done_due
+    bench.grant_from = first_done_due + offset
+    bench.next_window = HELD
+    first_done = await bench.wait_data_done(first_grant, f"{what}: R1")
+    if first_done != first_done_due:
+        bench.errors.append(f"bench, {what}: R1's done in {first_done}, planned for {first_done_due}")
+    second_grant, request = await bench.wait_grant(first_done + 1, f"{what}: R2")
+    bench.grant_from = None
+    if second_grant != first_done + offset:
+        valid = [cycle for cycle in range(first_done + 1, second_grant + 1) if bench.trace[cycle][0]]
+        bench.errors.append(f"{what}: R2 granted in {second_grant}, planned for d1+{offset} = {first_done + offset}"
+                            f" (d1 = {first_done}); req_valid_o high in {valid[:3]}..")
+    first_request = bench.trace[first_done + 1][1]
+    for cycle in range(first_done + 1, second_grant + 1):
+        valid, seen = bench.trace[cycle][:2]
+        if not valid:
+            bench.errors.append(f"{what}: req_valid_o low in cycle {cycle}: R2 pending from the pulse in {qualified},"
+                                f" shown from d1+1 = {first_done + 1} to its grant in {second_grant}")
+            break
+        if (seen["cls"], seen["cmd"]) != (first_request["cls"], first_request["cmd"]):
+            bench.errors.append(f"{what}: cycle {cycle}: R2's class or command changed while it waited")
+            break
+    bench.check_data_request(request, f"{what}: R2", stamp, first=0)
+    bench.next_window = second_plan
+    second_done = await bench.wait_data_done(second_grant, f"{what}: R2")
+    for cycle in range(first_done + 1, second_done + 1):
+        state, event = bench.trace[cycle][2], bench.trace[cycle][3]
+        if event["stuck"] or state != ps.STATE_RUN:
+            bench.errors.append(f"{what}: cycle {cycle} state {state}, stuck {event['stuck']} (R1's window from"
+                                f" {first_done + 1}, R2 granted in {second_grant}, its done in {second_done}):"
+                                " expected RUN and no stuck event, R2's grant ended R1's window with no verdict")
+            break
+    lows = [cycle for cycle in range(first_grant, second_done + 1) if bench.int_log[cycle] == 0]
+    if lows:
+        bench.errors.append(f"bench, {what}: INT low in {lows[:5]} between R1's grant in {first_grant} and R2's done")
+    return first_done, second_grant, second_done
+
+
+@cocotb.test()
+async def read_in_window_mark_clear_rereads(dut):
+    """R1 (a read on qualify, the mark clear) with INT held high from its grant on; a qualify
+    pulse while R1 is on the bus; R2 granted in d1+1, d1+H and d1+2H (three rounds) inside R1's
+    window, INT high throughout. R1's window ends with no verdict: no request and no stuck event
+    from it. R2's window held high: exactly one re-read, first seen in d2+2H+1 with TIME = time_i
+    of d2+2H; its window low in its last cycle: nothing more, RUN. The DATA grants of a round are
+    exactly R1, R2 and the re-read."""
+    bench, _ = await start_run(dut, "read_in_window_mark_clear_rereads")
+    for number, (offset, name) in enumerate(WINDOW_GRANT_OFFSETS):
+        what = f"round {number} (R2 granted in {name})"
+        if bench.trace[bench.cycle][0] or bench.outstanding:
+            bench.errors.append(f"{what}: a request or transfer already in flight before R1's qualify pulse")
+        qualified, stamp = await bench.qualify(f"{what}: R1")
+        first_grant, request = await bench.wait_grant(qualified, f"{what}: R1")
+        bench.check_data_request(request, f"{what}: R1", stamp, first=int(number == 0))
+        _, second_grant, second_done = await read_granted_in_window(bench, first_grant, offset, what, HELD)
+        appear = await expect_reread(bench, second_done, f"{what}: R2's window held high")
+        bench.next_window = LOW_LAST
+        reread_done = await bench.wait_data_done(appear, f"{what}: re-read")
+        await expect_quiet(bench, reread_done, f"{what}: re-read's window low in d+2H")
+        grants = [cycle for cycle, _ in bench.data_grants() if cycle >= first_grant]
+        if grants != [first_grant, second_grant, appear]:
+            bench.errors.append(f"{what}: DATA grants in {grants}, expected R1 in {first_grant}, R2 in {second_grant}"
+                                f" and the re-read of R2's window in {appear} (d2+2H+1, d2 = {second_done})")
+        await settle(bench, what)
+    if bench.stuck_cycles:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}: the mark was clear at every R2 window")
+    bench.report()
+
+
+@cocotb.test()
+async def read_in_window_mark_set_stuck(dut):
+    """R1 is a re-read (the mark set), INT held high from its grant on; a qualify pulse while R1
+    is on the bus; R2 granted in d1+1, d1+H and d1+2H (three rounds) inside R1's window. R1's
+    window ends with no verdict and leaves the mark set: no stuck event and RUN up to R2's
+    window. R2's window held high (a stuck line): the stuck event and POLL first in d2+2H+1,
+    no request, no third read. INT then low for glitch_cycles: RUN (the mark cleared) before the
+    next round."""
+    bench, _ = await start_run(dut, "read_in_window_mark_set_stuck")
+    stuck_seen = []
+    for number, (offset, name) in enumerate(WINDOW_GRANT_OFFSETS):
+        what = f"round {number} (R2 granted in {name})"
+        done = await read_on_qualify(bench, HELD, f"{what}: R0", first=int(number == 0))
+        first_grant = await expect_reread(bench, done, f"{what}: R0's window held high", follow_on_bus=False)
+        bench.int_default = 1
+        _, second_grant, second_done = await read_granted_in_window(bench, first_grant, offset, what, STUCK_LINE)
+        stuck = await expect_stuck(bench, second_done, f"{what}: R2's window held high, the mark set")
+        stuck_seen.append(stuck)
+        grants = [cycle for cycle, _ in bench.data_grants() if cycle >= first_grant]
+        if grants != [first_grant, second_grant]:
+            bench.errors.append(f"{what}: DATA grants in {grants}, expected R1 (the re-read) in {first_grant} and R2"
+                                f" in {second_grant} only")
+        await bench.until(stuck + STUCK_HOLD_CYCLES, f"{what}: stuck line held")
+        bench.int_default = 0
+        await bench.wait_for(lambda: bench.int_log.get(bench.cycle) == 0, f"{what}: INT released", 10)
+        released = min(cycle for cycle in bench.int_log if cycle > stuck and bench.int_log[cycle] == 0)
+        back = released + GLITCH
+        await bench.until(back + 2, f"{what}: back to RUN")
+        states = [(cycle, bench.trace[cycle][2]) for cycle in range(stuck, back + 2)]
+        want = [(cycle, ps.STATE_POLL if cycle < back else ps.STATE_RUN) for cycle in range(stuck, back + 2)]
+        if states != want:
+            changes = [pair for index, pair in enumerate(states) if index == 0 or pair[1] != states[index - 1][1]]
+            bench.errors.append(f"{what}: INT low from cycle {released}: state changes {changes}, expected POLL until"
+                                f" {back - 1} and RUN from {back}")
+        await bench.wait_for(lambda: bench.state_now() == ps.STATE_RUN, f"{what}: RUN", STATE_LIMIT)
+        await settle(bench, what)
+    if bench.stuck_cycles != stuck_seen:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}, expected one per round: {stuck_seen}")
+    bench.report()
+
+
+@cocotb.test()
+async def read_in_window_mark_set_low_clears(dut):
+    """R1 is a re-read (the mark set), INT held high from its grant on; a qualify pulse while R1
+    is on the bus; R2 granted in d1+1, d1+H and d1+2H (three rounds) inside R1's window. R2's
+    window with INT low in one cycle (its last, first and middle cycle in the three rounds): no
+    stuck event, RUN, no request, and the mark cleared: the next window held high gives a
+    re-read, not STUCK."""
+    bench, _ = await start_run(dut, "read_in_window_mark_set_low_clears")
+    plans = ((LOW_LAST, "low in d2+2H"), (LOW_FIRST, "low in d2+1"), (LOW_MIDDLE, "low in d2+H"))
+    for number, ((offset, name), (plan, low)) in enumerate(zip(WINDOW_GRANT_OFFSETS, plans)):
+        what = f"round {number} (R2 granted in {name}, its window {low})"
+        done = await read_on_qualify(bench, HELD, f"{what}: R0", first=int(number == 0))
+        first_grant = await expect_reread(bench, done, f"{what}: R0's window held high", follow_on_bus=False)
+        _, second_grant, second_done = await read_granted_in_window(bench, first_grant, offset, what, plan)
+        await expect_quiet(bench, second_done, f"{what}: R2's window")
+        grants = [cycle for cycle, _ in bench.data_grants() if cycle >= first_grant]
+        if grants != [first_grant, second_grant]:
+            bench.errors.append(f"{what}: DATA grants in {grants}, expected R1 (the re-read) in {first_grant} and R2"
+                                f" in {second_grant} only")
+        await settle(bench, what)
+        await follow_with_reread(bench, f"{what}, then")
+        await settle(bench, f"{what}, then")
+    if bench.stuck_cycles:
+        bench.errors.append(f"stuck events in cycles {bench.stuck_cycles}: every R2 window saw INT low")
+    bench.report()
+
+
 def _run(testcase):
     import simrun
 
@@ -869,3 +1037,15 @@ def test_rise_since_grant_qualified():
 
 def test_rise_since_reread_grant():
     _run("rise_since_reread_grant")
+
+
+def test_read_in_window_mark_clear_rereads():
+    _run("read_in_window_mark_clear_rereads")
+
+
+def test_read_in_window_mark_set_stuck():
+    _run("read_in_window_mark_set_stuck")
+
+
+def test_read_in_window_mark_set_low_clears():
+    _run("read_in_window_mark_set_low_clears")
