@@ -2,9 +2,10 @@
 
 Built on the transaction model (model.py): the same time base, INT high runs, beat fields,
 FIFO rule and margins, extended with what the streaming model leaves out: init attempts with
-readback mismatches and FAILED, the watchdog and its re-init, stuck INT with timed polling and
-the return to RUN, restarts (REINIT, apply) and the end of an epoch at a reset. Inputs are what
-the bench drove or observed on the pins, as in model.py: INT waveforms and plant transactions.
+readback mismatches and FAILED, the watchdog and its re-init, the re-read after a stuck window
+that ends with INT high, stuck INT with timed polling and the return to RUN, restarts (REINIT,
+apply) and the end of an epoch at a reset. Inputs are what the bench drove or observed on the
+pins, as in model.py: INT waveforms and plant transactions.
 """
 
 from __future__ import annotations
@@ -36,6 +37,9 @@ EVENT_MARGIN_CYCLES = 4
 POLL_ENTRY_SLACK_CYCLES = 5
 # A pending request is served within this many cycles more than the longest bus wait.
 BUS_SLACK_CYCLES = 40
+# DATA reads of a stuck INT line in RUN before POLL: the read, then its re-read, whose window
+# ends with INT high too (specification section 6).
+READS_BEFORE_STUCK = 2
 
 STATE_NAMES = {
     pkg_structs.STATE_DISABLED: "DISABLED",
@@ -148,10 +152,14 @@ class SensorTimeline:
     """One sensor through one reset epoch, from its pins and its plant's transactions.
 
     run() walks the transactions in order and, between them, the timed events of the
-    specification (section 6): qualify pulses, restarts, the watchdog, poll instants and
-    the return from POLL to RUN. It gives the expected beats (before the FIFO), the errors
+    specification (section 6): qualify pulses, restarts, the watchdog, re-reads, poll instants
+    and the return from POLL to RUN. It gives the expected beats (before the FIFO), the errors
     found in the transfers themselves, the events and the state history.
     """
+
+    # Cycles from the cycle in which a DATA read's transaction ends (nCS rises: the response)
+    # to the owner's done_i; the stuck window follows done_i.
+    DONE_AFTER_END_CYCLES = model.DONE_AFTER_NCS_RISE_CYCLES
 
     def __init__(
         self,
@@ -221,6 +229,7 @@ class SensorTimeline:
         self.phase_write = True
         self._set_attempts(time_ns, 0)
         self.pending = None
+        self._clear_reread()
         self.init_reason = (reason, time_ns)
         self.init_first_seen = False
         self._set_state(time_ns, pkg_structs.STATE_INIT)
@@ -246,11 +255,16 @@ class SensorTimeline:
         self.first_pending = False
         self.watchdog_ns = None
         self.poll = None  # dict(segment, next_index, next_ns, return_ns)
+        self.reread_mark = False  # the last stuck window ended with INT held high: a re-read was made
+        self.reread_due = None  # time-base cycle of a re-read not yet pending
+        self.next_start_ns = None
         self._enter_init(self.start_ns, "reset")
         ordered = sorted(transactions, key=lambda transaction: transaction["start_ns"])
-        for transaction in ordered:
+        for index, transaction in enumerate(ordered):
             if self.broken:
                 break
+            # The next transfer's start: a DATA read granted during a stuck window ends it.
+            self.next_start_ns = ordered[index + 1]["start_ns"] if index + 1 < len(ordered) else None
             if cut_ns is not None and transaction["start_ns"] >= cut_ns:
                 self._error(transaction["start_ns"], "transaction after the reset in this epoch's record")
                 break
@@ -279,6 +293,8 @@ class SensorTimeline:
             candidates.append((self.restarts[self.restart_index].earliest_ns, 1, "restart"))
         if self.state == pkg_structs.STATE_RUN and self.watchdog_ns is not None:
             candidates.append((self.watchdog_ns, 2, "watchdog"))
+        if self.state == pkg_structs.STATE_RUN and self.reread_due is not None:
+            candidates.append((self.timebase.edge_ns(self.reread_due), 5, "reread"))
         if self.state == pkg_structs.STATE_POLL and self.poll is not None:
             candidates.append((self.poll["next_ns"], 3, "expiry"))
             if self.poll["return_ns"] is not None:
@@ -345,6 +361,27 @@ class SensorTimeline:
         poll["next_ns"] = self.timebase.edge_ns(segment.nominal_first + index * self.poll_period)
         self.events.append(("poll", time_ns))
 
+    def _on_reread(self, time_ns):
+        """The stuck window's last cycle with INT held high: a DATA read pending as after a new
+        data-ready, TIME the time base of that cycle, no flag of its own, the watchdog not
+        restarted (section 6)."""
+        due = self.reread_due
+        self.reread_due = None
+        margin = self.ns(model.GRANT_MARGIN_CYCLES)
+        close = [run.qualify_ns for run in self.runs if abs(run.qualify_ns - time_ns) <= margin]
+        if close:
+            raise model.ModelAmbiguity(f"{self._where(time_ns)}: INT qualifies at {close[0]} ns, as the re-read is due")
+        overrun = self.pending is not None
+        self.pending = dict(
+            stamp=self.timebase.value_of_cycle(due), rise_ns=None, overrun=overrun, polled=False, since_ns=time_ns
+        )
+        self.events.append(("reread", time_ns))
+
+    def _clear_reread(self):
+        """Entering RUN or POLL and starting INIT clear the re-read mark (section 6)."""
+        self.reread_mark = False
+        self.reread_due = None
+
     def _on_return(self, time_ns):
         if self.pending is not None:
             raise model.ModelAmbiguity(f"{self._where(time_ns)}: a poll read pending as POLL returns to RUN")
@@ -352,6 +389,7 @@ class SensorTimeline:
         self.poll = None
         self.events.append(("run", time_ns))
         self._set_state(time_ns, pkg_structs.STATE_RUN)
+        self._clear_reread()
         self.watchdog_ns = time_ns + self.ns(self.cfg.watchdog_cycles)
         # The pin is low here (that is what ended POLL): no read is pending on entry.
 
@@ -380,6 +418,7 @@ class SensorTimeline:
             return_ns=None,
         )
         self.watchdog_ns = None
+        self._clear_reread()
         self._set_state(self.timebase.edge_ns(nominal_entry), pkg_structs.STATE_POLL)
         self.events.append((reason, response_ns))
         if not self.force_poll:
@@ -534,6 +573,7 @@ class SensorTimeline:
             self._enter_poll(end_ns, entry - 2, entry + POLL_ENTRY_SLACK_CYCLES, "forced_poll")
             return
         self._set_state(entry_ns, pkg_structs.STATE_RUN)
+        self._clear_reread()
         self.watchdog_ns = entry_ns + self.ns(cfg.watchdog_cycles)
         margin = self.ns(model.RUN_ENTRY_MARGIN_CYCLES)
         # The qualified level on entry: the newest run that qualified before RUN, if still high.
@@ -598,7 +638,7 @@ class SensorTimeline:
         self.seq += 1
         self.first_pending = False
         if self.state == pkg_structs.STATE_RUN:
-            self._check_stuck(transaction["end_ns"])
+            self._check_stuck(transaction["end_ns"], transaction["start_ns"])
 
     def _take_close_request(self, grant_ns):
         """A request event this close to a grant: with nothing pending it is the one granted
@@ -606,6 +646,13 @@ class SensorTimeline:
         if self.state == pkg_structs.STATE_RUN:
             margin = self.ns(model.GRANT_MARGIN_CYCLES)
             near = [run for run in self.runs[self.qualify_index :] if run.qualify_ns <= grant_ns + margin]
+            if self.reread_due is not None and self.timebase.edge_ns(self.reread_due) <= grant_ns + margin:
+                if near or self.pending is not None:
+                    raise model.ModelAmbiguity(
+                        f"{self._where(grant_ns)}: a re-read due next to a grant with another read pending"
+                    )
+                self._on_reread(self.timebase.edge_ns(self.reread_due))
+                return
             if near and self.pending is not None:
                 raise model.ModelAmbiguity(
                     f"{self._where(grant_ns)}: INT qualifies at {near[0].qualify_ns} ns, next to a grant with a"
@@ -624,19 +671,35 @@ class SensorTimeline:
                     )
                 self._on_expiry(self.poll["next_ns"])
 
-    def _check_stuck(self, response_ns):
-        """Stuck: the synchronized INT high in every cycle of the 2H window after the response."""
+    def _check_stuck(self, response_ns, start_ns):
+        """The stuck window: the 2H cycles after the response, with the synchronized INT held high
+        from the read's grant to the window's end. The first such window gives a re-read at its
+        last cycle; the one after that re-read gives STUCK and POLL; any other window (INT seen
+        low since the grant) clears the mark; a DATA read granted during the window ends it with
+        no verdict (section 6)."""
         window = self.cfg.sclk_div
         response = self.cycle(response_ns)
-        sure_stuck = range(response - SYNC_STAGES, response + window + 2)
-        sure_clear = range(response + 1, response + window - 2)
-        if all(self.pin.at_edge(self.timebase, edge) for edge in sure_stuck):
+
+        def pin_at_edge(cycle):
+            return self.pin.at_edge(self.timebase, cycle)
+
+        where = self._where(response_ns)
+        window_end = model.reread_due_cycle(response, self.cfg, self.DONE_AFTER_END_CYCLES)
+        since_grant = [run.qualify_ns for run in self.runs[self.qualify_index :]]
+        held_high = model.stuck_window_held_high(pin_at_edge, self.cycle(start_ns), response, self.cfg, where)
+        if not held_high and not self.reread_mark:
+            return  # the mark stays clear, with a verdict or without one
+        if model.read_granted_in_window(since_grant, self.next_start_ns, window_end, self.timebase, where):
+            return  # no verdict: that read takes the sample, the mark stays as it is
+        if not held_high:
+            self.reread_mark = False
+            return
+        if self.reread_mark:
             entry_lo = response + window - 1
             self._enter_poll(response_ns, entry_lo, entry_lo + POLL_ENTRY_SLACK_CYCLES + 1, "stuck")
             return
-        if any(not self.pin.at_edge(self.timebase, edge) for edge in sure_clear):
-            return
-        raise model.ModelAmbiguity(f"{self._where(response_ns)}: INT falls at the edge of the stuck window")
+        self.reread_mark = True
+        self.reread_due = window_end
 
     def _check_end(self):
         end = self.end_ns
@@ -786,19 +849,17 @@ class Record:
 
 
 def slice_record(timebase, start_ns, end_ns, cut, int_changes, plant_transactions):
-    """INT changes and transactions inside [start_ns, end_ns]; every pin must be low at start_ns,
-    or fall before the time base's zero edge and stay low up to it: the qualifier is held in
-    reset until then (specification section 5), so such a pin is never seen high."""
+    """INT changes and transactions inside [start_ns, end_ns]. The qualifier is held in reset up
+    to the time base's zero edge (specification section 5), so the pin's changes before it are
+    never seen; a pin high at that edge is high from it on, as a rise in cycle 0 (stamped 0)."""
     changes = {}
     transactions = {}
+    zero_ns = timebase.zero_edge_ns
     for sensor, sensor_changes in int_changes.items():
-        before = [level for time_ns, level in sensor_changes if time_ns < start_ns]
-        inside = [(time_ns, level) for time_ns, level in sensor_changes if start_ns <= time_ns <= end_ns]
-        if before and before[-1]:
-            early = [level for time_ns, level in inside if time_ns < timebase.zero_edge_ns]
-            if not early or early[-1]:
-                raise model.ModelAmbiguity(f"sensor {sensor}: INT high as the epoch starts at {start_ns} ns")
-            inside = [(time_ns, level) for time_ns, level in inside if time_ns >= timebase.zero_edge_ns]
+        early = [level for time_ns, level in sensor_changes if time_ns <= zero_ns]
+        inside = [(time_ns, level) for time_ns, level in sensor_changes if zero_ns < time_ns <= end_ns]
+        if early and early[-1]:
+            inside = [(zero_ns, 1)] + inside
         changes[sensor] = inside
     for sensor, sensor_transactions in plant_transactions.items():
         transactions[sensor] = [

@@ -82,12 +82,13 @@ class InitEntry:
     mask: int = 0xFF
 
 
-# The reset init table (specification section 10, INIT_ENTRY0..3).
+# The reset init table (specification section 10, INIT_ENTRY0..3): each mask is the bits the
+# register implements, so a part that reads the others as zero passes the readback.
 DEFAULT_INIT_TABLE = (
-    InitEntry(REG_DATA_FORMAT, 0x4F),
-    InitEntry(REG_POWER_CTL, 0x08),
-    InitEntry(REG_BW_RATE, 0xFF),
-    InitEntry(REG_INT_ENABLE, 0x80),
+    InitEntry(REG_DATA_FORMAT, 0x4F, 0xEF),
+    InitEntry(REG_POWER_CTL, 0x08, 0x3F),
+    InitEntry(REG_BW_RATE, 0xFF, 0x1F),
+    InitEntry(REG_INT_ENABLE, 0x80, 0xFF),
 )
 
 
@@ -204,6 +205,35 @@ class HighRun:
     stamp: int | None  # timebase_o in the cycle in which the pin rose
     qualify_ns: float | None  # start of the cycle in which qualify_o is high
     level_low_ns: float | None  # first cycle with level_o low again
+    timebase: TimeBase | None = field(default=None, repr=False, compare=False)
+
+    def high_at_edge(self, cycle: int) -> bool:
+        """True when the pin is high in this run as the edge that starts `cycle` takes it."""
+        time_ns = self.timebase.edge_ns(cycle) - 1e-3
+        return self.rise_ns <= time_ns and (self.fall_ns is None or self.fall_ns > time_ns)
+
+
+def sampled_changes(changes, timebase: TimeBase):
+    """The pin's level changes without the low intervals that no rising clock edge takes.
+
+    A low that starts and ends between the same two edges never reaches the synchronizer:
+    for the qualifier the pin stayed high (the ADXL345 clears data-ready at the end of a burst
+    and sets it again at once when a sample arrived during the burst).
+    """
+    kept = []
+    level = 0
+    for time_ns, new_level in changes:
+        new_level = 1 if new_level else 0
+        if new_level == level:
+            continue
+        level = new_level
+        if new_level and kept:
+            fall_edge = timebase.edge_index_ps(to_ps(kept[-1][0]))
+            if fall_edge == timebase.edge_index_ps(to_ps(time_ns)):
+                kept.pop()
+                continue
+        kept.append((time_ns, new_level))
+    return kept
 
 
 def int_high_runs(
@@ -214,14 +244,15 @@ def int_high_runs(
     A run qualifies when the pin is high at glitch_cycles consecutive rising edges. The
     first high sample enters the two-stage synchronizer at the first edge after the rise,
     so qualify_o is high SyncStages + glitch_cycles - 1 cycles after that edge: ten cycles
-    after the cycle of the rise at the default configuration.
+    after the cycle of the rise at the default configuration. A low that no edge samples
+    does not end a run.
     """
     runs = []
     level = initial_level
     rise = None
     if level:
         raise ModelAmbiguity(f"sensor {sensor}: INT high at the start of the record")
-    for time_ns, new_level in list(changes) + [(end_ns, None)]:
+    for time_ns, new_level in sampled_changes(changes, timebase) + [(end_ns, None)]:
         if new_level is None:
             if level:
                 runs.append(_judge_run(sensor, rise, None, end_ns, timebase, cfg))
@@ -240,7 +271,9 @@ def int_high_runs(
 def _judge_run(sensor, rise_ns, fall_ns, end_ns, timebase: TimeBase, cfg: Config) -> HighRun:
     rise_ps = to_ps(rise_ns)
     stop_ps = to_ps(fall_ns if fall_ns is not None else end_ns)
-    if rise_ps < timebase.zero_edge_ps + SYNC_STAGES * timebase.period_ps:
+    # A pin already high as the qualifier leaves reset counts from the zero edge, stamped 0
+    # (specification section 5); before that edge the qualifier sees nothing.
+    if rise_ps < timebase.zero_edge_ps:
         raise ModelAmbiguity(
             f"sensor {sensor}: INT rose at {rise_ns} ns, before the qualifier left reset"
         )
@@ -266,6 +299,7 @@ def _judge_run(sensor, rise_ns, fall_ns, end_ns, timebase: TimeBase, cfg: Config
         stamp=timebase.value_at(rise_ns),
         qualify_ns=qualify_ns,
         level_low_ns=level_low_ns,
+        timebase=timebase,
     )
 
 
@@ -449,6 +483,65 @@ GRANT_MARGIN_CYCLES = 4
 # The controller enters RUN a few cycles after the last init readback ends (response, done).
 RUN_ENTRY_CYCLES = 3
 RUN_ENTRY_MARGIN_CYCLES = 6
+# The engine's response is issued at the clock edge at which nCS rises (section 4.4), so it is
+# valid in the cycle that edge starts; the owner's done_i follows in the next cycle (sections 9
+# and 14.2). The stuck window is the 2H cycles after that one (section 6).
+DONE_AFTER_NCS_RISE_CYCLES = 1
+
+
+@dataclass
+class Request:
+    """A DATA read made pending by something other than a qualify pulse: the re-read."""
+
+    qualify_ns: float  # start of the cycle in which it becomes pending
+    stamp: int
+    rise_ns: float | None = None
+
+
+def stuck_window_held_high(pin_at_edge, start_cycle: int, response_cycle: int, cfg: Config, where: str):
+    """Whether the stuck window after a DATA read counts for the re-read and STUCK: the
+    synchronized INT high in every cycle from the read's grant to the window's end (section 6,
+    "held high"). A window that sees INT low, or ends high after INT was seen low since the
+    grant (a new rise, which the qualifier serves), does not count.
+
+    start_cycle, response_cycle: the time-base cycles in which nCS fell and rose; pin_at_edge
+    (cycle): the INT pin as the edge that starts that cycle takes it. The synchronizer shows the
+    pin two cycles late; edges a few cycles beyond the grant and the window's end decide for
+    sure, and a pin that changes closer to them is left to the design.
+    """
+    window = cfg.sclk_div
+    sure_high = range(start_cycle - 2 - SYNC_STAGES, response_cycle + window + 2)
+    sure_low = range(start_cycle + 1, response_cycle + window - 2)
+    if all(pin_at_edge(edge) for edge in sure_high):
+        return True
+    if any(not pin_at_edge(edge) for edge in sure_low):
+        return False
+    raise ModelAmbiguity(f"{where}: INT changes at the grant or at the end of the stuck window")
+
+
+def reread_due_cycle(response_cycle: int, cfg: Config, done_after=DONE_AFTER_NCS_RISE_CYCLES):
+    """The stuck window's last cycle (d + 2H with done_i in cycle d): a window that ends with INT
+    high makes the re-read pending there, with this cycle's time base as TIME (section 6)."""
+    return response_cycle + done_after + cfg.sclk_div
+
+
+def read_granted_in_window(pending_ns, next_start_ns, window_end: int, timebase: TimeBase, where: str):
+    """Whether a DATA read of the sensor is granted during the stuck window, which then ends with
+    no verdict (section 6): a read made pending by a qualify pulse since the last grant, and the
+    sensor's next transfer starting as the window ends. Such a read is granted at the first cycle
+    the engine takes one, inside the window when the bus is free; a read granted after the
+    window waited for another sensor's transfer, hundreds of cycles.
+
+    pending_ns: the qualify pulses since the read's grant; next_start_ns: the nCS fall of the
+    sensor's next transfer (None: none in the record).
+    """
+    end_ns = timebase.edge_ns(window_end)
+    margin_ns = GRANT_MARGIN_CYCLES * CLK_PERIOD_NS
+    if any(abs(time_ns - end_ns) <= margin_ns for time_ns in pending_ns):
+        raise ModelAmbiguity(f"{where}: INT qualifies as the stuck window ends")
+    if next_start_ns is None or not any(time_ns < end_ns for time_ns in pending_ns):
+        return False
+    return timebase.cycle_at(next_start_ns) - window_end <= GRANT_MARGIN_CYCLES + SYNC_STAGES
 
 
 def sensor_expected_beats(
@@ -457,8 +550,11 @@ def sensor_expected_beats(
     """Expected beats of one sensor, before the FIFO, and a list of errors.
 
     runs: the sensor's INT high runs (int_high_runs); reads: its DATA read transactions in
-    order. Each read must have a qualified data-ready pending at its grant; a pending
-    data-ready left unread at the end is reported too.
+    order. Each read must have a qualified data-ready or a re-read pending at its grant; a
+    pending data-ready left unread at the end is reported too. After each read the stuck
+    window is judged from the runs: the first one that ends with INT held high since the
+    read's grant gives a re-read, the one after that re-read STUCK, which this model does not
+    follow (an error here).
     """
     errors = []
     period_ns = CLK_PERIOD_NS
@@ -495,7 +591,13 @@ def sensor_expected_beats(
         overrun = pending is not None
         return dict(stamp=run.stamp, rise_ns=run.rise_ns, overrun=overrun)
 
-    for read in reads:
+    timebase = next((run.timebase for run in runs if run.timebase is not None), None)
+
+    def pin_at_edge(cycle):
+        return any(run.high_at_edge(cycle) for run in runs)
+
+    reread_mark = False  # the last window ended with INT held high and gave a re-read
+    for index, read in enumerate(reads):
         grant_ns = read["start_ns"] - period_ns
         # Qualify pulses clearly before this grant.
         while position < len(qualifies) and qualifies[position].qualify_ns < grant_ns - margin_ns:
@@ -535,12 +637,47 @@ def sensor_expected_beats(
             )
         )
         seq += 1
+        if timebase is None:
+            reread_mark = False  # INT never high: every window sees it low
+            continue
+        response = timebase.cycle_at(read["end_ns"])
+        where = f"sensor {sensor} after the read ending at {read['end_ns']} ns"
+        start = timebase.cycle_at(read["start_ns"])
+        next_start = reads[index + 1]["start_ns"] if index + 1 < len(reads) else None
+        since_grant = [run.qualify_ns for run in qualifies[position:]]
+        window_end = reread_due_cycle(response, cfg)
+        held_high = stuck_window_held_high(pin_at_edge, start, response, cfg, where)
+        if not held_high and not reread_mark:
+            continue  # the mark stays clear, with a verdict or without one
+        if read_granted_in_window(since_grant, next_start, window_end, timebase, where):
+            continue  # no verdict: that read takes the sample, the mark stays as it is
+        if not held_high:
+            reread_mark = False
+            continue
+        if reread_mark:
+            errors.append(
+                f"{where}: INT high through the stuck window after a re-read: STUCK and POLL,"
+                " which this model does not follow"
+            )
+            return beats, errors
+        reread_mark = True
+        # Pending in the window's last cycle, stamped with that cycle's time base.
+        reread = Request(timebase.edge_ns(window_end), timebase.value_of_cycle(window_end))
+        close = [run.qualify_ns for run in qualifies[position:]]
+        close = [time_ns for time_ns in close if abs(time_ns - reread.qualify_ns) <= margin_ns]
+        if close:
+            raise ModelAmbiguity(f"{where}: INT qualifies at {close[0]} ns, as the re-read is due")
+        times = [run.qualify_ns for run in qualifies]
+        qualifies.insert(bisect.bisect_right(times, reread.qualify_ns, lo=position), reread)
     for run in qualifies[position:]:
         pending = take(run, pending)
     if pending is not None:
-        errors.append(
-            f"sensor {sensor}: data-ready of INT rise at {pending['rise_ns']} ns was never read"
-        )
+        if pending["rise_ns"] is None:
+            errors.append(f"sensor {sensor}: a re-read was never served")
+        else:
+            errors.append(
+                f"sensor {sensor}: data-ready of INT rise at {pending['rise_ns']} ns was never read"
+            )
     return beats, errors
 
 

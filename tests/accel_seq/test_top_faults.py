@@ -367,6 +367,8 @@ class FaultBench(TopBench):
             elif name == "SAMPLES":
                 low = sum(1 for grant in timeline.grants if grant <= start_ns - margin)
                 high = sum(1 for grant in timeline.grants if grant <= end_ns + margin)
+                # A DATA read still on the bus was granted but is not in the record yet.
+                high += self.data_read_in_flight(sensor, timeline, end_ns + margin)
                 if not low <= value <= high:
                     errors.append(f"{label}: sensor {sensor} SAMPLES {value}, DATA reads granted {low}..{high}")
             elif name == "DROPS":
@@ -386,6 +388,15 @@ class FaultBench(TopBench):
             self.dut._log.error(text)
         self.dut._log.info("%s: registers read, %d difference(s)", label, len(errors))
         return errors
+
+    def data_read_in_flight(self, sensor, timeline, until_ns):
+        """1 when the sensor's nCS fell at or before until_ns for a transfer that has not ended
+        yet, with the sensor streaming (so a DATA read), else 0."""
+        transactions = self.epoch_transactions(sensor)
+        last_start = transactions[-1]["start_ns"] if transactions else self.epoch.release_ns
+        falls = [t for t in self.snapshots[sensor] if last_start < t <= until_ns]
+        streaming = timeline.state in (pkg_structs.STATE_RUN, pkg_structs.STATE_POLL)
+        return int(bool(falls) and self.plants[sensor].selected and streaming)
 
     async def read_status(self, sensor):
         return await self.read_reg(self.sensor_reg(sensor, SENS_STATUS))
@@ -574,16 +585,16 @@ async def no_data_ready_stale(dut):
 
 @cocotb.test(timeout_time=6_000, timeout_unit="us")
 async def stuck_int_polling(dut):
-    """INT stays high after a read: STUCK, IRQ, POLL with POLLED frames every POLL_PERIOD
-    carrying the plant's registers; INT low again: RUN and interrupt-driven frames."""
+    """INT stays high after a read: one re-read, then STUCK, IRQ, POLL with POLLED frames every
+    POLL_PERIOD carrying the plant's registers; INT low again: RUN and interrupt-driven frames."""
     bench = FaultBench(dut)
     faulty = await bench.start_with_faulty_streaming()
     plant = bench.plants[faulty]
     plant.fault_stuck_int = True
     stuck_ns = now_ns()
     polls = 4
-    await bench.wait_for(lambda: len(bench.data_reads(faulty, since=stuck_ns)) >= 1 + polls,
-                         f"the stuck read and {polls} polls", (polls + 3) * ODR_CYCLES)
+    await bench.wait_for(lambda: len(bench.data_reads(faulty, since=stuck_ns)) >= fe.READS_BEFORE_STUCK + polls,
+                         f"the stuck read, its re-read and {polls} polls", (polls + 3) * ODR_CYCLES)
     await bench.cycles(200)
     errors = await bench.check_registers("in POLL")
     status = await bench.read_status(faulty)
@@ -637,6 +648,21 @@ async def stuck_int_polling(dut):
         errors.append(f"sensor {faulty}: {len(after)} beats after POLL, expected at least 3 interrupt-driven")
     if timelines[faulty].count("stuck") != 1 or timelines[faulty].count("run") != 1:
         errors.append(f"sensor {faulty}: expectation events {timelines[faulty].events}")
+    # The beat before the first POLLED one is the re-read of the stuck read before it: no flag,
+    # TIME the time base of the stuck window's last cycle, 1 + 2H cycles after nCS rose
+    # (specification section 6).
+    if timelines[faulty].count("reread") != 1:
+        errors.append(f"sensor {faulty}: {timelines[faulty].count('reread')} re-reads in the expectation, expected 1")
+    if polled and polled[0] >= fe.READS_BEFORE_STUCK and polled[0] < len(reads):
+        reread = beats[polled[0] - 1]
+        stuck_read = reads[polled[0] - fe.READS_BEFORE_STUCK]
+        window_end = timebase.cycle_at(stuck_read["end_ns"]) + 1 + bench.cfg.sclk_div
+        want = timebase.value_of_cycle(window_end)
+        if reread["timestamp"] != want or reread["flags"]:
+            errors.append(f"sensor {faulty}: re-read beat {polled[0] - 1} time {reread['timestamp']} flags"
+                          f" {model.flag_text(reread['flags'])}, expected time {want} and no flag")
+    else:
+        errors.append(f"sensor {faulty}: no re-read beat before the POLLED beats {polled}")
     errors += check_seq_and_first(bench, faulty, [0])
     report(dut, errors)
 

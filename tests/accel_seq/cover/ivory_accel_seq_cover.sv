@@ -58,6 +58,9 @@ module ivory_accel_seq_cover
   assign unused_beat_out = ^{beat_out.reserved_hi, beat_out.z, beat_out.y, beat_out.x,
       beat_out.format, beat_out.seq, beat_out.reserved_lo, beat_out.sensor, beat_out.timestamp};
 
+  // nCS one cycle back: a fall starts a transfer of that sensor.
+  logic [NumSensors-1:0] ncs_past_q;
+
   // An APPLY that finds a transfer on the bus waits for it; the cover counts such applies when
   // they complete.
   always_comb begin
@@ -74,8 +77,10 @@ module ivory_accel_seq_cover
       since_burst_end_q <= SinceMax;
       tready_low_q      <= '0;
       apply_waited_q    <= 1'b0;
+      ncs_past_q        <= '1;
     end else begin
       apply_waited_q <= apply_waited_d;
+      ncs_past_q     <= ncs_i;
       if (frame_valid_i) begin
         since_burst_end_q <= '0;
       end else if (since_burst_end_q != SinceMax) begin
@@ -157,6 +162,11 @@ module ivory_accel_seq_cover
     logic stuck_q;
     logic failed_q;
     logic suspect_q;
+    // Synchronized INT high in RUN in every cycle since this sensor's last beat, and a DATA read
+    // of this sensor started in that state (a re-read) whose INT has not been seen low yet.
+    logic int_high_since_beat_q;
+    logic reread_start;
+    logic reread_q;
 
     assign state = sensor_status_i[sensor].state;
     assign events = sensor_event_i[sensor];
@@ -164,6 +174,8 @@ module ivory_accel_seq_cover
     assign unused_events = events.sample ^ events.init_done;
     assign own_beat = beat_valid_i && beat_sensor_i == SensorIdxW'(sensor);
     assign table_write = write_addr_q >= TableBase && write_addr_q < TableBase + TableBytes;
+    assign reread_start = ncs_past_q[sensor] && !ncs_i[sensor] && int_high_since_beat_q
+        && state == SensRun;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -175,6 +187,8 @@ module ivory_accel_seq_cover
         stuck_q <= 1'b0;
         failed_q <= 1'b0;
         suspect_q <= 1'b0;
+        int_high_since_beat_q <= 1'b0;
+        reread_q <= 1'b0;
       end else begin
         state_past_q <= state;
         attempts_past_q <= sensor_status_i[sensor].attempts;
@@ -200,6 +214,17 @@ module ivory_accel_seq_cover
         end
         if (own_beat) begin
           suspect_q <= beat_flags_i[FlagSuspect];
+        end
+        if (!int_sync_i[sensor] || state != SensRun) begin
+          int_high_since_beat_q <= 1'b0;
+          reread_q <= 1'b0;
+        end else begin
+          if (own_beat) begin
+            int_high_since_beat_q <= 1'b1;
+          end
+          if (reread_start) begin
+            reread_q <= 1'b1;
+          end
         end
       end
     end
@@ -311,6 +336,16 @@ module ivory_accel_seq_cover
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         GlitchSamples > 0 && !int_sync_i[sensor] && run_q == RunW'(GlitchSamples)
         && since_burst_end_q <= SinceW'(GlitchSamples + CFG.sclk_div));
+
+    // A sample that landed during its own sensor's read: the part loaded it as nCS rose, so INT
+    // stayed high through the stuck window (specification section 6). The sensor reads again in
+    // RUN, and INT is low after that re-read with the sensor still in RUN (no STUCK).
+    sample_in_own_read_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) reread_start);
+
+    sample_in_own_read_run_c :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        reread_q && !int_sync_i[sensor] && state == SensRun);
 
     // A shadow INIT_ENTRY write of this sensor answered while its init retries.
     shadow_write_in_retry_c :
