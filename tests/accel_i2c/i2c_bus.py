@@ -11,6 +11,8 @@ from cocotb.triggers import Timer
 
 CLK_NS = 20
 CLK_PS = CLK_NS * 1000
+# The largest pin delay of a line that follows the pad within the cycle (the default).
+FOLLOW_PAD_NS = 19.999
 
 
 def now_ps() -> int:
@@ -38,6 +40,10 @@ class OpenDrainLine:
     with under 1 ns of jitter. A change reversed before it lands never reaches the pin: the
     line did not cross its threshold. Each pin change carries its cause (the master, or the
     target that changed the line).
+
+    Two settings pin the delays down where a test needs a figure exactly: set_rise_window()
+    lands every rise within a given span (a rise that reads high at a chosen clock edge), and
+    set_full_fall() makes every fall take the whole fall time (within its last nanosecond).
     """
 
     def __init__(self, name, pin, rng, clock_phase_ps, rise_ps, fall_ps):
@@ -55,6 +61,8 @@ class OpenDrainLine:
         self.wire_cause = None
         self._generation = 0
         self._fall_base_ps = None
+        self.rise_window_ps = None
+        self.rise_window_causes = None
         self.listeners = []
         self.pin.value = 1
 
@@ -62,6 +70,27 @@ class OpenDrainLine:
         self.rise_ps = rise_ps
         self.fall_ps = fall_ps
         self._fall_base_ps = None
+        self.rise_window_ps = None
+        self.rise_window_causes = None
+
+    def set_rise_window(self, earliest_ps, latest_ps, causes=None):
+        """Every rise from now on lands earliest_ps .. latest_ps after the line was let go;
+        causes: only the rises these drivers cause (a set of names, "master" among them), the
+        others as before (None: every rise)."""
+        if not 1 <= earliest_ps <= latest_ps:
+            raise ValueError(f"{self.name}: rise window {earliest_ps}..{latest_ps} ps")
+        if causes is None:
+            self.rise_ps = latest_ps
+        self.rise_window_ps = (earliest_ps, latest_ps)
+        self.rise_window_causes = None if causes is None else frozenset(causes)
+
+    def set_full_fall(self, fall_ps):
+        """Every fall from now on takes fall_ps, less under 1 ns of jitter: a driver that needs
+        the whole fall time to pull the line below the input threshold."""
+        if fall_ps < 1000:
+            raise ValueError(f"{self.name}: a full fall of {fall_ps} ps is under 1 ns")
+        self.fall_ps = fall_ps
+        self._fall_base_ps = fall_ps - 999
 
     def set_master(self, low: bool):
         self.master_low = bool(low)
@@ -77,11 +106,16 @@ class OpenDrainLine:
     def pulled_by(self, who: str) -> bool:
         return who in self.pullers
 
-    def _delay_ps(self, rising: bool) -> int:
+    def _delay_ps(self, rising: bool, cause=None) -> int:
         if not rising and self._fall_base_ps is None:
             self._fall_base_ps = self.rng.randint(1, max(1, self.fall_ps - 999))
+        windowed = self.rise_window_ps is not None and (
+            self.rise_window_causes is None or cause in self.rise_window_causes
+        )
         while True:
-            if rising:
+            if rising and windowed:
+                delay = self.rng.randint(*self.rise_window_ps)
+            elif rising:
                 delay = self.rng.randint(1, max(1, self.rise_ps))
             else:
                 delay = self._fall_base_ps + self.rng.randint(0, 999)
@@ -96,7 +130,7 @@ class OpenDrainLine:
         self._generation += 1
         if level == self.wire:
             return  # reversed before it landed
-        delay = self._delay_ps(level == 1)
+        delay = self._delay_ps(level == 1, cause)
         cocotb.start_soon(self._land(level, delay, self._generation, cause))
 
     async def _land(self, level, delay_ps, generation, cause):
@@ -118,7 +152,8 @@ class I2cBus:
     (specification, section 4.2): the master's change reaches the pin before the next edge.
     """
 
-    def __init__(self, dut, rng, clock_phase_ps, rise_ns=19.999, fall_ns=19.999, prefix=""):
+    def __init__(self, dut, rng, clock_phase_ps, rise_ns=FOLLOW_PAD_NS, fall_ns=FOLLOW_PAD_NS,
+                 prefix=""):
         # prefix: the pins are <prefix>scl_i, <prefix>sda_i, <prefix>scl_oe_o, <prefix>sda_oe_o
         # ("" for the engine's test tops, "i2c_" for the block's top).
         self.dut = dut

@@ -39,7 +39,7 @@ ID_VALUE_I2C = 0x4143_4932  # "ACI2"
 POLL_PERIOD_DEFAULT_I2C = 62_500  # 800 Hz at 50 MHz
 # Stuck-INT window the I2C top gives the reused units as sclk_div (section 11); not shown in
 # CONFIG, whose [23:16] reads zero in I2C mode.
-STUCK_WINDOW_CYCLES = 12
+STUCK_WINDOW_CYCLES = 50
 
 # Section 7: DATA_FORMAT 0x0F, POWER_CTL 0x08, BW_RATE 0x0D, INT_ENABLE 0x80, mask 0xFF.
 DEFAULT_ENTRIES_I2C = ((0x31, 0x0F), (0x2D, 0x08), (0x2C, 0x0D), (0x2E, 0x80))
@@ -123,8 +123,8 @@ class I2cCsrConfig:
     """The fields of i2c_cfg_t that the register block shows (section 3)."""
 
     num_sensors: int = 2
-    scl_low_cycles: int = 75
-    scl_high_cycles: int = 50
+    scl_low_cycles: int = 80
+    scl_high_cycles: int = 45
     glitch_cycles: int = 8
     watchdog_cycles: int = 125_000
     fifo_depth: int = 16
@@ -134,8 +134,8 @@ class I2cCsrConfig:
         # Section 3's legal ranges.
         if not 1 <= self.num_sensors <= 8:
             raise ValueError(f"num_sensors {self.num_sensors} outside 1..8")
-        if not 75 <= self.scl_low_cycles <= 115:
-            raise ValueError(f"scl_low_cycles {self.scl_low_cycles} outside 75..115")
+        if not 80 <= self.scl_low_cycles <= 115:
+            raise ValueError(f"scl_low_cycles {self.scl_low_cycles} outside 80..115")
         if self.scl_high_cycles < 45:
             raise ValueError(f"scl_high_cycles {self.scl_high_cycles} under 45")
         if self.scl_low_cycles + self.scl_high_cycles < 125:

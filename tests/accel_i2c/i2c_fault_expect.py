@@ -31,7 +31,7 @@ ERR_NAMES = {ERR_NONE: "none", ERR_ADDR_NACK: "address NACK", ERR_DATA_NACK: "da
 
 STATUS_NACK = 11  # SENSOR_STATUS [11] NACK, sticky (section 6)
 POLL_PERIOD_DEFAULT_I2C = 62_500  # section 6
-STUCK_WINDOW_CYCLES = 12  # section 3, StuckWindowCycles: the stuck-INT window after a read
+STUCK_WINDOW_CYCLES = 50  # sections 3 and 8, StuckWindowCycles: the stuck-INT window after a read
 
 # Section 7: the I2C init table.
 I2C_INIT_TABLE = (
@@ -54,8 +54,8 @@ class I2cConfig(model.Config):
     glitch_cycles: int = 8
     watchdog_cycles: int = 125_000
     fifo_depth: int = 16
-    scl_low_cycles: int = 75
-    scl_high_cycles: int = 50
+    scl_low_cycles: int = 80
+    scl_high_cycles: int = 45
     stretch_limit: int = 50_000
 
     @property

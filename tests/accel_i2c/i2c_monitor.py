@@ -59,6 +59,8 @@ class I2cBusMonitor:
         self.transfers: list[dict] = []
         self.bus_clears: list[dict] = []
         self.measured: dict[str, float] = {}
+        # Every measurement of every figure, in order: (time_ps of the edge that ended it, ns).
+        self.history: dict[str, list[tuple[int, float]]] = {}
         self.allow_abandon = False
         self.state = IDLE
         self.scl, self.sda = 1, 1
@@ -109,6 +111,7 @@ class I2cBusMonitor:
         self.violations.append(f"{time_ps / PS_PER_NS:.3f} ns: {text}")
 
     def _measure(self, key, value_ns, minimum=True):
+        self.history.setdefault(key, []).append((now_ps(), value_ns))
         best = self.measured.get(key)
         if best is None or (value_ns < best if minimum else value_ns > best):
             self.measured[key] = value_ns

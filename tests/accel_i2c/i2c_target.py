@@ -203,12 +203,18 @@ class Adxl345I2cTarget:
             await Timer(phase_ns, unit="ns")
         while True:
             if self.data_ready_enabled():
-                values = self._next_sample()
-                if self.addressed:
-                    self._deferred_sample = values  # newest sample wins
-                else:
-                    self.load_sample(values)
+                self.produce_sample(self._next_sample())
             await Timer(period_ns, unit="ns")
+
+    def produce_sample(self, values):
+        """A sample taken now, as the data-ready generator takes them: while the master reads
+        this target the part holds its data registers and loads the sample at the STOP (the
+        newest sample wins); otherwise at once. Returns True when the sample was held."""
+        if self.addressed:
+            self._deferred_sample = list(values)
+            return True
+        self.load_sample(values)
+        return False
 
     def load_sample(self, values):
         """A sample now, recorded in samples as the generator's are; returns the time the

@@ -89,8 +89,8 @@ INIT_ACCESSES = 2 * len(I2C_INIT_TABLE)
 # Section 3: the configuration fields, their plusarg names and defaults.
 CFG_DEFAULTS = {
     "num_sensors": 2,
-    "scl_low_cycles": 75,
-    "scl_high_cycles": 50,
+    "scl_low_cycles": 80,
+    "scl_high_cycles": 45,
     "glitch_cycles": 8,
     "watchdog_cycles": 125_000,
     "fifo_depth": 16,
@@ -107,6 +107,9 @@ WRAPPER_PARAMETERS = {
     "stretch_limit": "STRETCH_LIMIT",
 }
 SYNC_STAGES = 2
+# Sections 3 and 8: StuckWindowCycles, the stuck-INT window after a read's response. The top
+# gives it to the reused units as sclk_div (section 11).
+STUCK_WINDOW_CYCLES = 50
 
 AXIL_INPUTS = ("awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready", "araddr",
                "arprot", "arvalid", "rready")
@@ -275,7 +278,7 @@ class I2cTopBench:
         self.async_arrival = async_arrival
         self.cfg = model.Config(
             num_sensors=self.num_sensors,
-            sclk_div=12,  # StuckWindowCycles: only the stuck window uses it (section 11)
+            sclk_div=STUCK_WINDOW_CYCLES,  # only the stuck window uses it (section 11)
             glitch_cycles=self.config["glitch_cycles"],
             watchdog_cycles=self.config["watchdog_cycles"],
             fifo_depth=self.config["fifo_depth"],
@@ -647,8 +650,23 @@ class I2cTopBench:
                 errors.append(
                     f"sensor {sensor}: DATA reads on the bus differ from the target's samples"
                 )
+            # A sample the part loaded at the STOP of a read of it (it came during the burst)
+            # drops INT for less than a cycle: no edge sees the drop, the sample has no INT
+            # rise of its own and is the re-read's (doc/accel_seq.rst section 6). Every other
+            # sample starts a high run of its own.
+            seen_rises = {
+                model.to_ps(time_ns)
+                for time_ns, level in model.sampled_changes(self.int_lines.changes[sensor],
+                                                            self.timebase)
+                if level
+            }
+            own_rises = [
+                sample.int_rise_ns
+                for sample in samples
+                if sample.int_rise_ns is not None and model.to_ps(sample.int_rise_ns) in seen_rises
+            ]
             rises = [run.rise_ns for run in expectation.runs[sensor] if run.qualifies]
-            if rises != [sample.int_rise_ns for sample in samples]:
+            if [model.to_ps(rise) for rise in rises] != [model.to_ps(rise) for rise in own_rises]:
                 errors.append(
                     f"sensor {sensor}: qualified INT rises differ from the target's samples"
                 )

@@ -14,7 +14,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 import simrun
-from i2c_bus import CLK_NS, I2cBus, read_bit
+from i2c_bus import CLK_NS, I2cBus, now_ps, read_bit
 from i2c_monitor import I2cBusMonitor
 from i2c_sigrok import I2cTraceRecorder, decode_transfers, writes_of
 from i2c_target import ADDR_ALT_HIGH, ADDR_ALT_LOW, DEVID_VALUE, Adxl345I2cTarget
@@ -23,7 +23,8 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 CLOCK_PHASE_PS = 1000
 
-GOOD = {"low": 75, "high": 50, "quarter": 18}
+# The engine's default timing (doc/accel_i2c.rst sections 3 and 4.2): L 80, Hc 45, Q = L / 4.
+GOOD = {"low": 80, "high": 45, "quarter": 20}
 FRAME_KEYS = ("address", "read", "address_ack", "bytes")
 
 
@@ -243,8 +244,8 @@ async def monitor_reports_each_violation(dut):
         ("short_low", "t_LOW", write, {"low": 60, "high": 70, "quarter": 15}),
         ("short_high", "t_HIGH", write, {"low": 100, "high": 26, "quarter": 25}),
         ("fast_clock", "SCL period", write, {"low": 66, "high": 30, "quarter": 16}),
-        ("late_data", "t_HD;DAT", write, {"low": 75, "high": 50, "quarter": 47}),
-        ("short_setup", "t_SU;DAT", write, {"low": 75, "high": 50, "quarter": 73}),
+        ("late_data", "t_HD;DAT", write, {"low": 80, "high": 45, "quarter": 47}),
+        ("short_setup", "t_SU;DAT", write, {"low": 80, "high": 45, "quarter": 78}),
     ]
     for index, (name, phrase, scenario, timing) in enumerate(cases):
         await _expect_violation(dut, name, phrase, scenario, timing, first=index == 0)
@@ -319,6 +320,72 @@ async def monitor_reports_each_violation(dut):
         ("ten_clear_clocks", "more than nine", ten_clear_clocks),
     ]:
         await _expect_violation(dut, name, phrase, scenario)
+
+
+# A master SCL fall of 300 ns (I2C-bus specification, Fast-mode t_f maximum); the master's data
+# change 32 cycles after its pull keeps the 300 ns transmitter hold after the wire fall.
+FULL_FALL_PS = 300_000
+SLOW_FALL_QUARTER = 32
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t_low_measured_on_the_wire(dut):
+    """The monitor takes t_LOW from the SCL wire, not from the master's own edges: a master
+    whose own low phase is 75 cycles (1,500 ns) with a 300 ns SCL fall gives 1,200 ns on the
+    wire, which the monitor reports; with 80 cycles (1,600 ns) it gives 1,300 ns and the
+    monitor reports nothing. In both, every t_LOW figure of the monitor is a wire low phase
+    and lies a full fall time under the master's own low phase."""
+    # L 75 with Hc 50 (the configuration before L 80 became the least), L 80 with Hc 45: both
+    # keep the 400 kHz period.
+    for index, (low, high, reported) in enumerate(((75, 50, True), (80, 45, False))):
+        timing = {"low": low, "high": high, "quarter": SLOW_FALL_QUARTER}
+        bench = PinBench(dut, f"t_low_{low}", 19.999, 19.999, timing)
+        bench.bus.scl.set_full_fall(FULL_FALL_PS)
+        wire = []
+        own = []
+
+        def record_scl(line, level, time_ps, wire=wire):
+            if line == "scl":
+                wire.append((time_ps, level))
+
+        async def watch_master(own=own):
+            while True:
+                await dut.scl_oe_o.value_change
+                own.append((now_ps(), read_bit(dut.scl_oe_o)))
+
+        bench.bus.listen(record_scl)
+
+        watcher = cocotb.start_soon(watch_master())
+        await bench.start(first=index == 0)
+        await bench.master.write(ADDR_ALT_LOW, 0x1E, [0x5A])
+        acks, values = await bench.master.read(ADDR_ALT_LOW, 0x1E, 2)
+        assert acks == [True] * 3 and values[0] == 0x5A, (acks, values)
+        await bench.master.cycles(200)
+        watcher.cancel()
+        bench.bus.stop()
+        monitor = bench.monitor
+        figures = monitor.history.get("low_min", [])
+        wire_lows = [(rise, (rise - fall) / 1000)
+                     for (fall, level_f), (rise, level_r) in zip(wire, wire[1:])
+                     if level_f == 0 and level_r == 1]
+        own_lows = [(release - pull) / 1000
+                    for (pull, level_p), (release, level_r) in zip(own, own[1:])
+                    if level_p == 1 and level_r == 0]
+        # Write: 19 + 9 clocks; read of two bytes: 29 + 18 (doc/accel_i2c.rst section 4.4).
+        assert len(figures) == 28 + 47, f"L {low}: {len(figures)} t_LOW figures, 75 clocks sent"
+        assert figures == wire_lows, f"L {low}: monitor {figures[:3]}..., wire {wire_lows[:3]}..."
+        assert own_lows == [low * CLK_NS] * len(figures), f"L {low}: master's own lows {set(own_lows)}"
+        shortest = min(value for _, value in figures)
+        assert low * CLK_NS - 301 < shortest < low * CLK_NS - 279, (
+            f"L {low}: shortest t_LOW {shortest} ns, a 300 ns fall under {low * CLK_NS} ns"
+        )
+        found = [text for text in monitor.violations if "t_LOW" in text]
+        others = [text for text in monitor.violations if "t_LOW" not in text]
+        assert not others, f"L {low}: monitor reported {others}"
+        if reported:
+            assert len(found) == len(figures), f"L {low}: t_LOW reports {found[:3]}"
+        else:
+            assert not found, f"L {low}: t_LOW reported {found[:3]}"
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

@@ -655,7 +655,7 @@ async def sigrok_decodes_writes(dut):
 # Builds (one pytest function each)
 # ----------------------------------------------------------------------------------------------
 
-DEFAULT_TIMING = {"scl_low": 75, "scl_high": 50, "stretch_limit": 50_000}
+DEFAULT_TIMING = {"scl_low": 80, "scl_high": 45, "stretch_limit": 50_000}
 OTHER_TIMING = {"scl_low": 100, "scl_high": 45, "stretch_limit": 2_000}
 SHAPE_TESTS = [
     "every_shape_both_addresses",
@@ -702,5 +702,5 @@ def run_build(timing, build_name, seed_name, testcase):
 
 def test_i2c_engine_transfers():
     """Transfer shapes, NACKs, t_BUF, slow lines and the sigrok-cli decode at the default
-    configuration (L 75, Hc 50, STRETCH_LIMIT 1 ms)."""
+    configuration (L 80, Hc 45, STRETCH_LIMIT 1 ms)."""
     run_build(DEFAULT_TIMING, "i2c_engine_default", "i2c_engine_transfers", SHAPE_TESTS)

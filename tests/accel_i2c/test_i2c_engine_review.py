@@ -6,12 +6,12 @@
   ACK slot and on a read data bit;
 - every Fast-mode figure of the bus monitor measured at least once, so none of its checks
   is left unexercised by a run;
-- the configurations at the ends of section 3's legal ranges (L 75 .. 115, Hc >= 45,
+- the configurations at the ends of section 3's legal ranges (L 80 .. 115, Hc >= 45,
   L + Hc >= 125), where the cycle counts of section 4.6 meet the I2C-bus specification's
   Fast-mode figures with the least margin, run through the transfer tests of
   test_i2c_engine.py with lines that follow the pad and with 300 ns rise times;
 - the configurations just outside those ranges, among them the former range ends (L 65,
-  L 183, Hc 30), refused at elaboration by both linters of the lint targets.
+  L 75, L 183, Hc 30), refused at elaboration by both linters of the lint targets.
 """
 
 from __future__ import annotations
@@ -201,11 +201,11 @@ async def every_figure_measured(dut):
 
 REVIEW_TESTS = ["sample_point_ack_slot", "sample_point_read_bit", "every_figure_measured"]
 
-# Ends of section 3's legal ranges; STRETCH_LIMIT short, as in OTHER_TIMING. L 75 with Hc 50
-# is the default configuration, so the L minimum runs with Hc 60; the Hc minimum runs with
-# the shortest L the period allows.
+# Ends of section 3's legal ranges; STRETCH_LIMIT short, as in OTHER_TIMING. The Hc minimum
+# runs with the shortest L the period allows, L 80 with Hc 45, which is also the L minimum and
+# the default configuration; so the L minimum runs a second time with Hc 60 (a longer period).
 CORNER_STRETCH_LIMIT = 2_000
-LOW_MIN_TIMING = {"scl_low": 75, "scl_high": 60, "stretch_limit": CORNER_STRETCH_LIMIT}
+LOW_MIN_TIMING = {"scl_low": 80, "scl_high": 60, "stretch_limit": CORNER_STRETCH_LIMIT}
 HIGH_MIN_TIMING = {"scl_low": 80, "scl_high": 45, "stretch_limit": CORNER_STRETCH_LIMIT}
 LOW_MAX_TIMING = {"scl_low": 115, "scl_high": 50, "stretch_limit": CORNER_STRETCH_LIMIT}
 # Transfer tests of test_i2c_engine.py run at each corner: exact lengths and edges with lines
@@ -235,7 +235,7 @@ def run_review(timing, build_name, seed_name, testcase):
 
 
 def test_i2c_engine_review_default():
-    """Sampling point and monitor coverage at the default configuration (L 75, Hc 50)."""
+    """Sampling point and monitor coverage at the default configuration (L 80, Hc 45)."""
     run_review(DEFAULT_TIMING, "i2c_engine_review_default", "i2c_engine_review", REVIEW_TESTS)
 
 
@@ -246,7 +246,7 @@ def test_i2c_engine_review_other_timing():
 
 @pytest.mark.parametrize(
     "name, timing",
-    [("l75_h60", LOW_MIN_TIMING), ("l80_h45", HIGH_MIN_TIMING), ("l115_h50", LOW_MAX_TIMING)],
+    [("l80_h60", LOW_MIN_TIMING), ("l80_h45", HIGH_MIN_TIMING), ("l115_h50", LOW_MAX_TIMING)],
 )
 def test_i2c_engine_corner_exact(name, timing):
     """Transfer shapes, exact lengths and edges, and t_BUF at a corner of section 3."""
@@ -256,7 +256,7 @@ def test_i2c_engine_corner_exact(name, timing):
 
 @pytest.mark.parametrize(
     "name, timing",
-    [("l75_h60", LOW_MIN_TIMING), ("l80_h45", HIGH_MIN_TIMING), ("l115_h50", LOW_MAX_TIMING)],
+    [("l80_h60", LOW_MIN_TIMING), ("l80_h45", HIGH_MIN_TIMING), ("l115_h50", LOW_MAX_TIMING)],
 )
 def test_i2c_engine_corner_slow_lines(name, timing):
     """Random transfers and faults with 300 ns rise times at a corner of section 3."""
@@ -269,21 +269,22 @@ def test_i2c_engine_corner_slow_lines(name, timing):
 # ----------------------------------------------------------------------------------------------
 
 # Section 3's ranges as the specification states them (not read from the package).
-SPEC_LOW_MIN, SPEC_LOW_MAX, SPEC_HIGH_MIN = 75, 115, 45
+SPEC_LOW_MIN, SPEC_LOW_MAX, SPEC_HIGH_MIN = 80, 115, 45
 LOW_RANGE_MESSAGE = f"CFG.scl_low_cycles must be {SPEC_LOW_MIN} to {SPEC_LOW_MAX}"
 HIGH_RANGE_MESSAGE = f"CFG.scl_high_cycles must be at least {SPEC_HIGH_MIN}"
 # Just outside each range, and the former range ends; the other field is chosen inside its
 # range and keeps L + Hc >= 125, so each build breaks exactly one rule.
 REFUSED = [
     ("l65_former_min", {"SCL_LOW_CYCLES": 65, "SCL_HIGH_CYCLES": 60}, LOW_RANGE_MESSAGE),
-    ("l74", {"SCL_LOW_CYCLES": SPEC_LOW_MIN - 1, "SCL_HIGH_CYCLES": 60}, LOW_RANGE_MESSAGE),
+    ("l75_former_min", {"SCL_LOW_CYCLES": 75, "SCL_HIGH_CYCLES": 60}, LOW_RANGE_MESSAGE),
+    ("l79", {"SCL_LOW_CYCLES": SPEC_LOW_MIN - 1, "SCL_HIGH_CYCLES": 60}, LOW_RANGE_MESSAGE),
     ("l116", {"SCL_LOW_CYCLES": SPEC_LOW_MAX + 1, "SCL_HIGH_CYCLES": 50}, LOW_RANGE_MESSAGE),
     ("l183_former_max", {"SCL_LOW_CYCLES": 183, "SCL_HIGH_CYCLES": 50}, LOW_RANGE_MESSAGE),
     ("h30_former_min", {"SCL_LOW_CYCLES": 95, "SCL_HIGH_CYCLES": 30}, HIGH_RANGE_MESSAGE),
     ("h44", {"SCL_LOW_CYCLES": 95, "SCL_HIGH_CYCLES": SPEC_HIGH_MIN - 1}, HIGH_RANGE_MESSAGE),
 ]
 ACCEPTED = [
-    ("l75_h60", {"SCL_LOW_CYCLES": SPEC_LOW_MIN, "SCL_HIGH_CYCLES": 60}),
+    ("l80_h60", {"SCL_LOW_CYCLES": SPEC_LOW_MIN, "SCL_HIGH_CYCLES": 60}),
     ("l80_h45", {"SCL_LOW_CYCLES": 80, "SCL_HIGH_CYCLES": SPEC_HIGH_MIN}),
     ("l115_h50", {"SCL_LOW_CYCLES": SPEC_LOW_MAX, "SCL_HIGH_CYCLES": 50}),
 ]

@@ -544,7 +544,8 @@ def flag(fields, bit):
 def streaming_state(status):
     """STATUS.STATE RUN or POLL. A read that ends just as the target's next sample comes (the
     part holds it until the STOP, then raises INT) leaves INT high through the stuck window:
-    POLL (doc/accel_seq.rst section 6). check_registers compares the exact state with the
+    the sample is read again in RUN, and a second such window in a row gives POLL
+    (doc/accel_seq.rst section 6). check_registers compares the exact state with the
     expectation; these checks only ask that the sensor streams."""
     return status & 0x7 in (pkg_structs.STATE_RUN, pkg_structs.STATE_POLL)
 

@@ -465,10 +465,11 @@ def test_bench_timing_figures():
 
     timing = Timing(build_config())
     assert timing.period == 127
-    assert timing.write_cycles(1) == 3_606
-    assert timing.read_cycles(1) == 4_926
-    assert timing.read_cycles(6) == 10_641
-    assert timing.init_cycles(4) == 34_768
+    assert timing.write_cycles(1) == 3_601
+    assert timing.read_cycles(1) == 4_916
+    assert timing.read_cycles(6) == 10_631
+    assert timing.bus_free == 83
+    assert timing.init_cycles(4) == 34_748
     assert ODR_CYCLES == 62_500
 
 
