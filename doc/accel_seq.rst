@@ -716,8 +716,8 @@ property never hit or never built, and on a run without a coverage file. Code in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
 configuration builds has no coverage points at all and so does not show in the figures.
 
-Measured by ``make coverage`` (53 tests, 47 simulation runs merged, 177 s for the tests on
-8 workers):
+Measured by ``make coverage`` in ``.ci/run`` on a clean clone (73 tests, 67 simulation runs
+merged, 488 s for the tests on 8 workers, with a layout running beside them):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
@@ -726,18 +726,18 @@ unit                                   lines            branches
 ``ivory_frame_builder``                26/26 100.0 %    4/4 100.0 %
 ``ivory_int_qualifier``                23/23 100.0 %    8/8 100.0 %
 ``ivory_scheduler``                    75/75 100.0 %    20/20 100.0 %
-``ivory_sensor_ctrl``                  245/251 97.6 %   68/69 98.6 %
+``ivory_sensor_ctrl``                  270/276 97.8 %   70/71 98.6 %
 ``ivory_spi3w_engine``                 87/94 92.6 %     34/35 97.1 %
 ``ivory_stream_fifo``                  85/85 100.0 %    22/22 100.0 %
 ``ivory_timebase``                     7/7 100.0 %      2/2 100.0 %
 ``ivory_ram_1r1w`` (common)            6/6 100.0 %      4/4 100.0 %
 ``ivory_reset_sync`` (common)          1/1 100.0 %      2/2 100.0 %
 ``ivory_sync_cell`` (common)           7/7 100.0 %      2/2 100.0 %
-total                                  841/854 98.5 %   276/278 99.3 %
+total                                  866/879 98.5 %   278/280 99.3 %
 =====================================  ===============  ===============
 
 The package and ``ivory_accel_seq`` (wiring only) have no points. Every cover property was
-hit: the 36 of the checkers (test plan above) and the 73 of the RTL's assertion sections
+hit: the 38 of the checkers (test plan above) and the 77 of the RTL's assertion sections
 (the controller's and the register block's I2C-only checks are left out, exclusions.txt).
 Not hit, and counted: the engine's default state arm (seven lines, one case item), which
 only an upset state register reaches; the controller's POLL_PERIOD = 0 arm (``?:``), which
@@ -874,11 +874,12 @@ no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
      - default (N = 4)
 
 ``make formal`` also fails a proof whose prepared model holds no assertion, and prints the
-number each proof checked. Measured by ``make formal FORMAL_JOBS=3``: eight proofs (the six
-above, and ``formal_csr_i2c`` and ``formal_sensor_ctrl_i2c``, the register block's I2C map
-and the controller's I2C build, specified with the I2C accelerometer sequencer), all PASS in
-prove mode, in 28 s; the longest are ``formal_csr`` (pdr, 15 assertions, 24 s) and
-``formal_stream_fifo`` (k-induction depth 4, 19 assertions, 22 s).
+number each proof checked. Measured by ``make formal`` (8 jobs) in ``.ci/run``: eight proofs
+(the six above, and ``formal_csr_i2c`` and ``formal_sensor_ctrl_i2c``, the register block's
+I2C map and the controller's I2C build, specified with the I2C accelerometer sequencer), all
+PASS in prove mode; the longest are ``formal_csr`` (pdr, 15 assertions, 28 s) and
+``formal_stream_fifo`` (k-induction depth 4, 19 assertions, 24 s). The controller's proofs
+check 37 assertions each, the stuck window and re-read rule among them.
 
 14.3 Mutation testing
 ---------------------
@@ -905,29 +906,31 @@ without the assertion sections, the whole unit as one partition proved by SAT), 
 fails unless the proof passes. The target fails on any row that is neither killed, proved
 equivalent nor waived (at most two, each with its reason in the table).
 
-Measured by ``make mutants MUTANT_JOBS=4`` on a shared 8-core machine (load average about
-17): 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write that
-every POLL_PERIOD write overwrites, proved equivalent by eqy in 149 s; none waived; 364 s in
-all, the baseline runs of the nine tests used included. As a check that the eqy set-up can
+Measured by ``make mutants`` (8 jobs) in ``.ci/run`` on a clean clone, with a layout running
+beside it: 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write
+that every POLL_PERIOD write overwrites, proved equivalent by eqy in 177 s; none waived; 384 s
+in all, the baseline runs of the nine tests used included. The rows find their lines by text;
+the controller's rows still plant the same faults after the re-read rule moved their lines. As a check that the eqy set-up can
 fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
 minute. A run with eight jobs on an idle machine has not been measured.
 
 14.4 Run times
 --------------
 
-Wall clock of the closure targets, each measured once on the shared 8-core machine that also
-ran other builds (load average 15 to 30), on the same RTL:
+Wall clock of the closure targets, measured once in ``.ci/run`` on a clean clone on the
+8-core machine while a layout ran beside it:
 
 ========================================  ==========  ============================================
 target                                    wall time   notes
 ========================================  ==========  ============================================
-``make formal FORMAL_JOBS=3``             28 s        eight proofs, three at a time
-``make coverage COV_PYTEST_ARGS="-n 4"``  347 s       lint of the cover checkers, 53 tests, report
-``make mutants MUTANT_JOBS=4``            364 s       nine baseline runs, 29 simulations, one eqy
+``make test``                             952 s       170 tests of the three blocks, 8 workers
+``make coverage``                         488 s       the 73 tests of this block (report extra)
+``make formal``                           28 s        eight proofs, eight at a time
+``make mutants``                          384 s       nine baseline runs, 29 simulations, one eqy
 ========================================  ==========  ============================================
 
 The Verilator builds take most of the coverage and mutant time (each mutant is a fresh build
-of its test's top). Runs with eight jobs on an idle machine have not been measured.
+of its test's top). Runs on an idle machine have not been measured.
 
 15. Known issues
 ================
