@@ -23,7 +23,7 @@ export SYNTH_ARGS = -noabc
 # Sign-off corners: slow (1.08 V, 125 C) and fast (1.32 V, -40 C).
 export CORNERS = slow fast
 
-# The finished layout holds 26,129 cells (483,149 um^2), 5,033 of them flip-flops
+# The finished layout holds 31,050 cells (565,465 um^2), 5,045 of them flip-flops
 # (make pnr-report); at 40 % the router finishes with no violation.
 export CORE_UTILIZATION = 40
 # Repair every failing endpoint, not only the worst ones: no negative slack may remain.

@@ -27,8 +27,10 @@ export CORE_UTILIZATION = 40
 # Repair every failing endpoint, not only the worst ones: no negative slack may remain.
 export TNS_END_PERCENT = 100
 # Hold is repaired on the estimated parasitics of placement and global routing; the extracted
-# ones of the finished layout differ by a few picoseconds, so the repair aims 0.1 ns beyond the
-# requirement (the constraint's hold uncertainty and port delays stay as they are).
-export HOLD_SLACK_MARGIN = 0.1
+# ones of the finished layout differ by a few picoseconds, so the repair aims 0.03 ns beyond the
+# requirement (the constraint's hold uncertainty and port delays stay as they are). The SPI
+# block's 0.1 ns ran this block's repair out of its buffer budget (20 % of the instances) at
+# clock tree synthesis.
+export HOLD_SLACK_MARGIN = 0.03
 # Metal fill, for the kit's density rules.
 export USE_FILL = 1
