@@ -7,7 +7,7 @@ in `rtl/common/`.
 
 | block | top | what it does | specification | state |
 | --- | --- | --- | --- | --- |
-| SPI accelerometer sequencer | `ivory_accel_seq` | up to eight ADXL345-class sensors on one 3-wire SPI bus (one nCS and one INT each): init with readback, data-ready qualification, one six-byte burst per sample, time-stamped 128-bit AXI4-Stream beats, AXI4-Lite configuration, per-sensor fault handling | `doc/accel_seq.rst` | version 1.0 (VERSION register 0x00010000) |
+| SPI accelerometer sequencer | `ivory_accel_seq` | up to eight ADXL345-class sensors on one 3-wire SPI bus (one nCS and one INT each): init with readback, data-ready qualification, one six-byte burst per sample, time-stamped 128-bit AXI4-Stream beats, AXI4-Lite configuration, per-sensor fault handling | `doc/accel_seq.rst` | version 1.1 (VERSION register 0x00010001) |
 | I2C accelerometer sequencer | `ivory_accel_i2c_seq` | the same sequencer on one I2C bus (Fast mode, open-drain SCL/SDA), with per-sensor device addresses, NACK handling, clock stretching and bus clear | `doc/accel_i2c.rst` | complete RTL, tested, laid out |
 | DS1626 thermometer controller | `ivory_temp3w` | one DS1626 on its 3-wire RST/CLK/DQ bus: EEPROM-sparing init with readback, periodic readings as 64-bit AXI4-Stream beats, alarms with hysteresis, AXI4-Lite registers | `doc/temp3w.rst` | complete RTL, tested, laid out |
 
@@ -41,7 +41,7 @@ SPI and I2C traces) and runs the test command:
 | `make coverage` | the SPI sequencer's whole suite with Verilator line, branch and user coverage, merged; fails below 90 % lines or branches in any unit or in total, or on a cover point not hit |
 | `make formal` | every `tests/*/formal/*.sby` in prove mode; a bounded, undecided or timed-out proof fails |
 | `make mutants` | the 30 deliberate test bugs of `tests/accel_seq/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
-| `make pnr BLOCK=<name>` | the stock OpenROAD flow on ihp-sg13g2 in `build/pnr` (not part of CI; about 100 minutes for the SPI sequencer on 8 shared cores) |
+| `make pnr BLOCK=<name>` | the stock OpenROAD flow on ihp-sg13g2 in `build/pnr` (not part of CI; about 90 minutes for the SPI sequencer on 8 shared cores) |
 | `make pnr-report` | setup and hold slack per corner, routing, DRC and cell figures of the finished layout; fails on a negative slack, an unrouted net, a DRC violation or a report it cannot read |
 | `make gl-test`, `make gl-xstart` | the flow's netlist in Icarus with the kit's cell models: four-sensor steady streaming against the model; start from X, every control output known after reset |
 | `make equiv-ref REF=<commit>` | Yosys proves the SPI sequencer of the working tree equivalent to that of an earlier revision |
@@ -50,7 +50,7 @@ Every simulation is built with assertions on and a random initial state
 (`--x-initial unique --x-assign unique`, `+verilator+rand+reset+2`); seeds have readable
 names and are turned into numbers by CRC-32. Every simulation has a cycle watchdog.
 
-## SPI accelerometer sequencer `ivory_accel_seq` (version 1.0)
+## SPI accelerometer sequencer `ivory_accel_seq` (version 1.1)
 
 ### Tests (`make test`, `tests/accel_seq/`)
 
@@ -60,9 +60,9 @@ names and are turned into numbers by CRC-32. Every simulation has a cycle watchd
 | qualifier, time base, reset | `test_int_qualifier.py`, `test_reset_sync.py` | pulses of 1..7 cycles never qualify, 8 or more always do; asynchronous pulses; timestamps; reset synchronizer release and bypass |
 | frame builder, FIFO | `test_frame_builder.py`, `test_stream_fifo.py` | axis assembly, SUSPECT; capacity, drop-newest, DROP on the next beat, random ready, depths 2, 16 and 32 |
 | scheduler | `test_scheduler.py`, `test_scheduler_aging.py` | DATA before MAINT, MAINT aging, round-robin order and bound, metadata captured at grant, apply rules |
-| sensor controller | `test_sensor_ctrl_poll_stale.py`, `test_poll_watchdog.py` | a poll read waiting past the watchdog goes stale and re-inits; the watchdog guards only poll reads |
+| sensor controller | `test_sensor_ctrl_poll_stale.py`, `test_poll_watchdog.py`, `test_sensor_ctrl_reread.py` | a poll read waiting past the watchdog goes stale and re-inits; the watchdog guards only poll reads; the stuck window to the cycle, the re-read of a sample held through its read (TIME, flags), STUCK only after the re-read's window, INT held high since the grant, a rise since the grant left to the qualifier, a read granted inside the window, the mark cleared by a low cycle, restart and MODE |
 | register block | `test_csr.py` | every register's reset value and access, strobes, AW/W order, SLVERR over the whole map, shadow and active copies around apply, status, counters, interrupt |
-| top level | `test_top_streaming.py`, `test_top_registers.py`, `test_top_faults.py`, `test_top_polling.py`, `test_top_state_edges.py`, `test_top_latency_maint.py`, `test_top_maint_aging.py`, `test_top_timebase_wrap.py` | init (also decoded by sigrok-cli), four sensors at 3200 Hz for 64 periods beat-exact with the model, latency, same-cycle INTs, glitches, NUM_SENSORS 1 and 8, backpressure; registers while streaming; stale, stuck, init retries and FAILED, floating SDIO, resets at 24 points; polling; every controller state edge; latency with a maintenance access in flight; init under saturating polls; the time base's 2^32 wrap (a deposit in the bench) |
+| top level | `test_top_streaming.py`, `test_top_registers.py`, `test_top_faults.py`, `test_top_polling.py`, `test_top_state_edges.py`, `test_top_latency_maint.py`, `test_top_maint_aging.py`, `test_top_timebase_wrap.py`, `test_top_reread.py`, `test_top_init_masks.py` | init (also decoded by sigrok-cli); parts that read unimplemented register bits as zero pass init with the default table and stream; a sample that lands during its own sensor's read (after a reset held longer than a sample period, and while streaming) read once more, none lost, no STUCK; a stuck line flagged after its re-read; four sensors at 3200 Hz for 64 periods beat-exact with the model, latency, same-cycle INTs, glitches, NUM_SENSORS 1 and 8, backpressure; registers while streaming; stale, stuck, init retries and FAILED, floating SDIO, resets at 24 points; polling; every controller state edge; latency with a maintenance access in flight; init under saturating polls; the time base's 2^32 wrap (a deposit in the bench) |
 
 Every top-level test runs the SPI bus monitor (the specification's timing table, SDIO
 contention, one nCS low at a time). INT edges and the plant's SDIO output land at a random
@@ -75,44 +75,46 @@ phase inside the cycle and inside t_SDO.
 | one sensor, INT pin rise to tvalid | 700 cycles | at most 760 | `make test` (`test_top_streaming.py::latency`) |
 | four sensors rising together, last tvalid | 2,791 cycles | at most 3,040 | `make test` (`test_top_streaming.py::latency`) |
 | eight sensors together (NUM_SENSORS = 8), last tvalid | 5,579 cycles | within 15,625 | `make test` (`test_top_streaming.py::latency_eight`) |
-| one sensor, a one-byte MAINT access in flight | 916 cycles | at most 976 (760 + the 216 cycles of the access, spec section 12) | `make test` (`test_top_latency_maint.py`) |
+| one sensor, a one-byte MAINT access in flight | 916 cycles | at most 976 (760 + the 216 cycles an access in flight adds, spec section 12) | `make test` (`test_top_latency_maint.py`) |
 | NUM_SENSORS = 8, four rising together while a fifth sensor's init access is on the bus | 3,007 cycles | at most 3,040 | `make test` (`test_top_latency_maint.py`) |
 | four sensors at 3200 Hz, 64 periods | 256 beats, none lost, each equal to the model | no loss | `make test` (`test_top_streaming.py`) |
-| coverage, lines | 98.5 % in total (841 of 854); lowest unit `ivory_spi3w_engine` 92.6 % | at least 90 % per unit and in total | `make coverage` |
-| coverage, branches | 99.3 % in total (276 of 278); lowest unit `ivory_spi3w_engine` 97.1 % | at least 90 % per unit and in total | `make coverage` |
-| cover points | 109 of 109 hit (36 test-plan points, 73 in the RTL) | every one | `make coverage` |
+| coverage, lines | 98.5 % in total (866 of 879); lowest unit `ivory_spi3w_engine` 92.6 % | at least 90 % per unit and in total | `make coverage` |
+| coverage, branches | 99.3 % in total (278 of 280); lowest unit `ivory_spi3w_engine` 97.1 % | at least 90 % per unit and in total | `make coverage` |
+| cover points | 115 of 115 hit (38 test-plan points, 77 in the RTL) | every one | `make coverage` |
 | formal proofs | 8 of 8 pass in prove mode: engine, stream FIFO (depths 16 and 2), scheduler, sensor controller (SPI and I2C configurations), register block (SPI and I2C maps) | all pass | `make formal` |
 | mutants | 29 of 30 killed by their tests, 1 proved equivalent by eqy, 0 waived | every one killed or at most two waived | `make mutants` |
-| layout, setup worst slack | slow corner +8.92 ns, fast corner +13.29 ns; total negative slack 0 at both | no negative slack at 50 MHz | `make pnr BLOCK=accel_seq`, `make pnr-report` |
-| layout, hold worst slack | slow corner +0.30 ns, fast corner +0.13 ns; total negative slack 0 at both | no negative slack | `make pnr BLOCK=accel_seq`, `make pnr-report` |
-| layout, routing | 25,939 signal nets routed, 0 unrouted, 0 router DRC violations; every port has a delay, OpenSTA check_setup clean | every net routed, no DRC violation | `make pnr BLOCK=accel_seq`, `make pnr-report` |
-| layout, size | 26,129 instances, 483,149 um^2 cell area, 5,033 flip-flops | -- | `make pnr BLOCK=accel_seq`, `make pnr-report` |
-| gate level, start from X | every control output (nCS, SCLK, SDIO and its enable, tvalid, tlast, the AXI4-Lite ready and valid outputs, irq_o) known in reset and for 2,000 cycles after it | all known | `make gl-xstart` (on the layout's `6_final.v`) |
-| gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the layout's `6_final.v` with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,542 s) | beats equal to the model | `make gl-test` |
+| layout, setup worst slack | slow corner +6.09 ns, fast corner +12.01 ns; total negative slack 0 at both | no negative slack at 50 MHz | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| layout, hold worst slack | slow corner +0.35 ns, fast corner +0.05 ns, beyond a 0.15 ns hold uncertainty; total negative slack 0 at both | no negative slack | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| layout, routing | 30,860 signal nets routed, 0 unrouted, 0 router DRC violations; every port has a minimum and a maximum delay, every input a driving cell and every output a load; OpenSTA check_setup clean | every net routed, no DRC violation | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| layout, size | 31,050 instances, 565,465 um^2 cell area, 5,045 flip-flops | -- | `make pnr BLOCK=accel_seq`, `make pnr-report` |
+| gate level, start from X | every control output (nCS, SCLK, SDIO and its enable, tvalid, tlast, the AXI4-Lite ready and valid outputs, irq_o) known in reset and for 2,000 cycles after it, on the netlist of revision 4d6c62a | all known | `make gl-xstart` (on the layout's `6_final.v`) |
+| gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the netlist (`6_final.v`) of revision 4d6c62a with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,720 s) | beats equal to the model | `make gl-test` |
 
 Per-unit coverage and the exclusions with their reasons are in the specification, section 14,
-and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone with an empty HOME
-took 14 min 21 s on the 8-core machine with a layout running beside it: `make test` 145
-pytest items in 7 min 9 s, `make formal` 8 proofs at 8 jobs (the longest 18 s), `make mutants`
-184 s at 8 jobs.
+and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone of revision 5b83f42
+with HOME unset took 32 min on the 8-core machine with a layout running beside it: `make test`
+170 pytest items in 15 min 52 s, `make coverage` 73 items in 8 min 8 s, `make formal` 8 proofs
+at 8 jobs (the longest 28 s), `make mutants` 384 s at 8 jobs.
 
-The layout figures are those of one `make pnr BLOCK=accel_seq` run (99 min of flow stages on
-the shared 8-core machine) on revision adf6266. The SPI sequencer's RTL has changed since
-only by the I2C block's generalisation of shared units behind parameters whose defaults keep
-the SPI behaviour; `make equiv-ref REF=adf6266` proves the flattened design of main equivalent
-to that revision (16,445 of 16,445 equivalence points), so the figures stand for main. The
-sample FIFO stores only the beat's 104 variable bits; the reserved fields are constants.
+The layout figures are those of one `make pnr BLOCK=accel_seq` run (87 min of flow stages on
+the 8-core machine, a test run beside it for part of the time) on revision 4d6c62a, whose RTL
+and flow settings are main's. The constraints (`flow/accel_seq/constraint.sdc`) give every
+port a maximum delay of 4 ns and a minimum one (inputs 0 ns, outputs the receiving kit flop's
+0.31 ns hold), a clock uncertainty of 0.25 ns for setup and 0.15 ns for hold, the kit's
+weakest buffer as input drive and 0.04 pF of output load; the flow repairs hold 0.1 ns beyond
+that (`HOLD_SLACK_MARGIN`). The sample FIFO stores only the beat's 104 variable bits; the
+reserved fields are constants.
 
 ## I2C accelerometer sequencer `ivory_accel_i2c_seq`
 
-The SPI sequencer's units (time base, qualifier, sensor controller, scheduler, frame
-builder, stream FIFO, register block) with the I2C bit engine `ivory_i2c_engine`. The
-sensor controller and the register block are generalised through parameters whose defaults
-give the SPI block bit for bit: `make equiv-ref REF=adf6266` proves the SPI sequencer on main
-equivalent to the revision its layout ran on (16,445 of 16,445 points). Beats are
-bit-identical to the SPI block's. SCL runs at 127 cycles per bit (393.7 kHz) with the default
-SCL_LOW_CYCLES 75 and SCL_HIGH_CYCLES 50; legal ranges L 75..115, Hc at least 45, L + Hc at
-least 125 (spec section 3). After reset only slots 0 and 1 are enabled (the ADXL345 offers
+The SPI sequencer's units (time base, qualifier, sensor controller, scheduler, frame builder,
+stream FIFO, register block) with the I2C bit engine `ivory_i2c_engine`. The sensor controller
+and the register block are generalised through parameters whose defaults give the SPI block.
+Beats are bit-identical to the SPI block's. The stuck-INT window is 50 cycles (spec section 8),
+long enough for a 300 ns rise of SDA at the STOP. SCL runs at 127 cycles per bit (393.7 kHz)
+with the default SCL_LOW_CYCLES 80 and SCL_HIGH_CYCLES 45; legal ranges L 80..115, Hc at least
+45, L + Hc at least 125 (spec section 3): t_LOW holds 1.3 us with a 300 ns fall of the master's
+own SCL pull at every legal L. After reset only slots 0 and 1 are enabled (the ADXL345 offers
 two addresses, 0x53 and 0x1D); software enables slots 2..7 after writing their DEVICE_ADDR.
 
 ### Tests (`make test`, `tests/accel_i2c/`)
@@ -122,24 +124,24 @@ two addresses, 0x53 and 0x1D); software enables slots 2..7 after writing their D
 | I2C bit engine | `test_i2c_engine.py`, `test_i2c_engine_faults.py`, `test_i2c_engine_timing.py`, `test_i2c_engine_review.py`, `test_i2c_bench.py` | every transfer shape, exact cycle counts, address and data NACK, clock stretching below and past STRETCH_LIMIT, bus clear after 1..9 clocks and its START and STOP, t_BUF, reset at random points, the sampling point, the ends of the legal ranges with 300 ns transitions, out-of-range configurations refused; the bus monitor checks the Fast-mode timing table on every transfer |
 | register block, I2C map | `test_i2c_csr.py` | every register's reset value and access, SLVERR over the whole map, DEVICE_ADDR shadow and active around apply, NACK, bus-clear and bus-stuck counters and IRQ bits, W1C, a random sequence; 1, 2 and 8 sensors, range ends |
 | top: streaming | `test_i2c_top_streaming.py` | init of two sensors (0x53, 0x1D) with readback, the init writes decoded by sigrok-cli; two sensors at 800 Hz for 64 periods beat-exact with the SPI sequencer's model, none lost; latency; glitches 1..7 never start a transfer, 8 or more always do; NUM_SENSORS 1 and 8 |
+| top: stuck window, SCL fall | `test_i2c_top_stuck_window.py`, `test_i2c_top_scl_fall.py` | a sample that the target takes during its own read is read once more, none lost, no STUCK; STOP rises of 240 to 440 ns (SDA reading high 12 to 22 cycles after the release) leave healthy sensors in RUN with exact beats; t_LOW on the wire at least 1.3 us in every clock with a 300 ns fall of the master's own SCL pull |
 | top: errors | `test_i2c_top_faults.py`, `test_i2c_top_faults_timing.py` | each error of spec section 5 on either slot (NACK on init and on a data read, SDA held low and the bus clear, SCL stretched past STRETCH_LIMIT, a short stretch, all-0xFF, stale, corrupted readback), reset during a read with the target left driving SDA, DEVICE_ADDR change and apply; the healthy sensor's beats exact meanwhile; also at L 115 / Hc 45 |
 
 ### Measured figures
 
 | figure | measured | requirement | make target (test) |
 | --- | --- | --- | --- |
-| one sensor, INT pin rise to tvalid | 10,657 cycles | at most 10,800 | `make test` (`test_i2c_top_streaming.py::latency`) |
-| two sensors rising together, last tvalid | 21,377 cycles | at most 21,600 | `make test` (`test_i2c_top_streaming.py::latency`) |
+| one sensor, INT pin rise to tvalid | 10,647 cycles | at most 10,800 | `make test` (`test_i2c_top_streaming.py::latency`) |
+| two sensors rising together, last tvalid | 21,362 cycles | at most 21,600 | `make test` (`test_i2c_top_streaming.py::latency`) |
 | two sensors at 800 Hz, 64 periods | 128 beats, none lost, each equal to the model | no loss | `make test` (`test_i2c_top_streaming.py`) |
 | formal: sensor controller in the I2C configuration, register block in the I2C map | pass (prove mode) | pass | `make formal` |
-| layout, setup / hold worst slack | slow +9.88 / +0.29 ns, fast +13.67 / +0.12 ns; total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
-| layout, routing and size | 18,633 signal nets routed, 0 unrouted, 0 router DRC violations; 18,750 instances, 358,124 um^2 cell area, 3,758 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
+| layout, setup / hold worst slack | slow +8.96 / +0.29 ns, fast +13.14 / +0.03 ns (hold beyond a 0.15 ns hold uncertainty); total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
+| layout, routing and size | 18,842 signal nets routed, 0 unrouted, 0 router DRC violations; every port with a minimum and a maximum delay, drive or load; 18,973 instances, 362,240 um^2 cell area, 3,768 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
 
-The layout ran on revision 01b1787 (52 min of flow stages). The sensor controller was
-simplified since; `flow/accel_seq/equiv.tcl`, run with `EQUIV_TOP=ivory_accel_i2c_seq` and the
-two revisions' I2C file lists (`make equiv-ref` covers the SPI top only), proves main's I2C top
-equivalent to that revision (11,879 of 11,879 points). No
-gate-level simulation of this block's netlist has been run.
+The layout ran on revision 85688d5, whose RTL and flow settings are main's (37 min of flow
+stages), with the constraints described for the SPI block and a hold repair margin of 0.03 ns
+(`flow/accel_i2c/config.mk`: 0.1 ns ran the repair out of its buffer budget). No gate-level
+simulation of this block's netlist has been run.
 
 ## DS1626 thermometer controller `ivory_temp3w`
 
@@ -163,28 +165,31 @@ data sheet is met at the default CLK_DIV (spec section 4).
 | reading period | 16 readings, timestamps exactly SAMPLE_CYCLES apart (4,000 and 1,920 cycles in the two scaled builds), across the time base's 2^32 wrap | exactly SAMPLE_CYCLES | `make test` (`test_temp3w_top.py::sixteen_readings`) |
 | alarm output after a reading | R_19 + 3 cycles, asserted within 4 cycles of the reading's last rising CLK edge for every alarm change, both directions, with hysteresis | within 4 cycles | `make test` (`test_temp3w_top.py::alarms_with_hysteresis`) |
 | init after a second reset | no write transfer when CONFIG, TH and TL already match | EEPROM spared | `make test` (`test_temp3w_top.py::init_writes_only_what_differs`) |
-| layout, setup / hold worst slack | slow +11.48 / +0.18 ns, fast +14.24 / +0.07 ns; total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
-| layout, routing and size | 6,395 signal nets routed, 0 unrouted, 0 router DRC violations; 6,362 instances, 107,059 um^2 cell area, 1,059 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
+| layout, setup / hold worst slack | slow +9.87 / +0.28 ns, fast +13.40 / +0.01 ns (hold beyond a 0.15 ns hold uncertainty); total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
+| layout, routing and size | 6,602 signal nets routed, 0 unrouted, 0 router DRC violations; every port with a minimum and a maximum delay, drive or load; 6,566 instances, 110,415 um^2 cell area, 1,059 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
 
-The layout ran on revision 03ba2c7, whose RTL is main's (22 min of flow stages). No
-gate-level simulation of this block's netlist has been run.
+The layout ran on revision 85688d5, whose RTL and flow settings are main's (14 min of flow
+stages), with the constraints described for the SPI block and a hold repair margin of 0.03 ns.
+No gate-level simulation of this block's netlist has been run.
 
 ## Known issues
 
 | item | reason |
 | --- | --- |
-| SPI: the default init table writes BW_RATE 0xFF (the requirements' table) and reads it back under mask 0xFF (the architecture's) | the ADXL345 register map shows BW_RATE bits 7:5 as zero, so a part that reads them as zero fails init with the default table (FAILED after four attempts); 0xFF also sets LOW_POWER (bit 4). The plant echoes every bit, so no test sees it. Software can write INIT_ENTRY2 with mask 0x1F and data 0x0F before APPLY |
 | SPI: SCLK_DIV 6 and 8 are legal but exceed the ADXL345's 5 MHz SCLK maximum | the legal range is the engine's; the specification (section 3) says so; the default 12 gives 4.17 MHz |
 | SPI: WATCHDOG_CYCLES is a build-time value | an ODR written below 1600 Hz into the init table makes a sensor in RUN go stale between samples |
 | SPI: the 8-sensor latency margin with maintenance in flight is 33 cycles | 3,007 of 3,040 |
-| SPI bench: a sample arriving during its own sensor's read makes INT low for less than a cycle | the plant then looks stuck to the block; the tests avoid that instant |
+| SPI and I2C: a re-read frame's TIME is the time base in the last cycle of the stuck window, not an INT edge | the part loaded that sample as the read ended, so there is no edge to stamp (spec section 6) |
+| SPI and I2C: a line stuck high is flagged STUCK one read later than by a single window, after one frame of the re-read | the re-read rule (spec section 6); a healthy part whose sample landed during its read is no longer flagged |
+| SPI and I2C: the re-read rule needs the part's sample period to be longer than the read, its re-read and the reads of other sensors between them | otherwise a sample that lands in both reads is taken for a stuck line. Holds at 3200 Hz for SCLK_DIV up to 24 at every sensor count (spec section 6). By an estimate from the cycle counts, not simulated, it fails for much larger SCLK_DIV, and on an I2C bus with five sensors at 800 Hz after a reset that leaves every INT high |
+| sensor controller: the port-level monitor of the stuck rule restates the design's window and held-high logic | its assertions and formal invariants do not check the rule independently; the unit and top-level tests do (`test_sensor_ctrl_reread.py`, `test_top_reread.py`); no assertion checks that each DATA request has a cause, and no mutant sits on the re-read lines |
+| I2C: a target that drops INT more than about 560 ns after it sees the STOP has every sample read twice | the stuck window (I2C spec sections 8 and 13): duplicate frames, twice the bus time, the two-sensor latency limit not met |
+| layout: port constraints time the neighbouring logic's flops at the ideal clock edge | its clock insertion delay is not known here; the hold figures of the ports are for that assumption (the constraint files give every value's reason) |
 | SPI bench: several cover points are hit only once | `drop_flag_delivered_c`, `tready_held_low_c`, `num_sensors_8_c`, `init_to_poll_c`, `stale_c`: a stimulus change can make `make coverage` fail |
 | coverage: the I2C-only branches and cover points of the shared units are not counted | `make coverage` runs the SPI sequencer's suite; no coverage target runs the I2C block |
 | mutants: the eqy proof of the equivalent mutant covers the default configuration only | |
 | a bench that starts the clock before pulling reset can trip reset-gated assertions at time 0 | the benches write clock and reset before the first edge |
 | Verilator 5.052 fails building the I2C block at NUM_SENSORS = 1 on a procedural loop writing word s of a one-element array from bit s of a vector | the register block uses generate loops there; a new loop of that form would bring the fault back (the N = 1 tests catch it) |
-| I2C: t_LOW at the lower range end L = 75 leaves 200 ns for the master's own SCL fall, not 300 ns | the default of 75 is the customer's figure; L 80 with Hc 45 keeps every transfer length |
-| I2C: t_BUF is counted from SDA seen high | a STOP rise that crosses the input threshold early and takes the full 300 ns leaves 1,240 ns at L 75 (1,300 needs L 78) |
 | I2C: no 50 ns spike filter on SCL and SDA | spec section 13 |
 | I2C: BUS_STUCK decision time and grants are estimated by the fault tests, not observed | the engine's response is not visible at the top |
 | I2C: error tests run one fixed seed per test and at N = 2 only | |
@@ -195,7 +200,6 @@ gate-level simulation of this block's netlist has been run.
 | temp3w: a brown-out that keeps the EEPROM bits is not detected | the configuration read sees the same bits |
 | temp3w: the engine samples DQ at the edge that raises CLK | the hold relies on the part's output delay |
 | temp3w: a reset in the middle of a transfer violates tCRH | reset drops RST at once by design |
-| layout constraints set no output load, input drive or clock uncertainty | port timing is optimistic by that much; the worst setup path (AXI4-Lite address to the register block, +8.92 ns at the slow corner) leaves ample room, but the figures are for these constraints |
-| gate-level runs use zero-delay cell models and one seed | safe for this netlist, whose 5,033 flip-flops all sit four clock buffers deep; `make gl-test` takes 16 to 60 minutes |
+| gate-level runs use zero-delay cell models and one seed | timing is signed off by the layout's static timing analysis, not by these runs; `make gl-test` takes about an hour |
 | gate-level and X-start runs exist for the SPI sequencer only | the I2C and thermometer layouts pass `make pnr-report`; their netlists have not been simulated |
 | the AXI4-Lite slave structure and the stream FIFO are written twice (SPI and thermometer blocks) | a shared unit in `rtl/common/` would change the released SPI block's files; not done |
