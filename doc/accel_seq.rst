@@ -360,7 +360,9 @@ Details:
 =============  ========  ============================================================
 tdata bits     field     meaning
 =============  ========  ============================================================
-[31:0]         TIME      timestamp of the data-ready rise (or poll instant), timebase
+[31:0]         TIME      timestamp of the data-ready rise (or poll instant; for a
+                         re-read, the last cycle of the stuck window, section 6),
+                         timebase
 [34:32]        SENSOR    sensor index
 [39:35]        --        zero
 [47:40]        FLAGS     see below
