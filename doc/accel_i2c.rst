@@ -114,6 +114,13 @@ A configuration outside them stops elaboration (``$error`` in ``ivory_i2c_engine
 engine's review tests lint the test top with values just outside each range and with the
 range ends (``tests/accel_i2c/test_i2c_engine_review.py``).
 
+The sensor count, the SCL setting and the parts' data rate must also keep the bus budget of
+section 10 (at 800 Hz and the default SCL, three sensors with lines at the pad, two with a
+300 ns rise); the block cannot check it, since the rate is the init
+table's.
+A large ``scl_high_cycles`` lengthens every transfer: the budget also needs an init readback
+shorter than the scheduler's 15,625-cycle MAINT aging.
+
 Named constants in the package: ``SyncStages`` = 2 (from the SPI package), ``I2cAddrW`` = 7,
 ``MaxAckBytes`` = 8, ``PollPeriodDefaultI2c`` = 62,500 cycles (800 Hz),
 ``StuckWindowCycles`` = 50 (section 8). The reused SPI units take the SPI configuration
@@ -632,9 +639,9 @@ flops.
 target                                   limit         budget
 =======================================  ============  ======================================
 one sensor, INT pin rise to tvalid       10,800        10 + 3 + 10,631 + 4 = 10,648
-two sensors rising together, last        21,600        10 + 3 + 10,631 + (83 + 2) + 10,631
-tvalid                                                 + 4 = 21,364
-two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,631 + 85) / 62,500
+two sensors rising together, last        21,600        10 + 3 + 10,631 + (83 + 1) + 10,631
+tvalid                                                 + 4 = 21,363
+two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,631 + 84) / 62,500
                                                        = 34 %
 =======================================  ============  ======================================
 
@@ -644,13 +651,51 @@ of tvalid with tready high): one sensor 10,647 cycles (limit 10,800), two sensor
 together 21,362 cycles for the last tvalid (limit 21,600). ``make test`` prints them at its
 end.
 
-The 83 + 2 is t_BUF and the scheduler's hand-off between two reads. A maintenance access
-already on the bus (up to 4,916 + 85 cycles for an init readback) can delay a data read by
-that much. Init of one sensor takes 4 x (3,601 + 85 + 4,916 + 85) = 34,748 cycles (0.7 ms).
+The 83 + 1 is t_BUF (section 4.5) and the scheduler's one hand-off cycle between two reads
+(the SPI sequencer's specification, section 9). A maintenance access already on the bus (up
+to 4,916 + 84 cycles for an init readback) can delay a data read by that much. Init of one
+sensor takes 4 x (3,601 + 84 + 4,916 + 84) = 34,740 cycles (0.7 ms).
 
-At 800 Hz (62,500 cycles) one bus carries at most five sensors (5 x 10,716 = 86 %). More
-sensors need a lower data rate in the init table (BW_RATE 0x0C, 400 Hz: eight sensors use
-69 %) and a WATCHDOG_CYCLES of two of those periods (250,000).
+Bus budget. The SPI block's rule holds here (the SPI sequencer's specification, section
+3.1), with the figures of this bus: a configuration is legal only where every part's sample period P (50,000,000 /
+ODR cycles) is longer than
+
+   B = (N + 1) x T_DATA + k x T_MAINT
+   k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT))
+
+with T_DATA the bus time of a six-byte read and T_MAINT that of an init readback (the longer
+init access), each from one grant to the next, and k the MAINT accesses that the aging can
+let in between a read and its re-read. The target holds its data registers from its
+acknowledge of address + R, after the repeated START, to the STOP, inside T_DATA. The
+re-read's request comes before t_BUF ends, so no other request slips in between as on the
+SPI bus, and the hold starts about 3,500 cycles into the read: the spare before the part's
+next sample is far larger than on SPI. Within the budget every data-ready that qualifies in RUN is read
+before the part's next sample replaces it, and a healthy sensor is never taken for stuck;
+outside it the block guarantees neither, and nothing flags it. The block cannot check it:
+the data rate is the init table's BW_RATE.
+
+The high phases and t_BUF are counted from a line seen high (sections 4.2 and 4.6), so the
+lines' rise time lengthens both figures: a line seen high r cycles later than one that
+follows the pad adds 84 r to a six-byte read (83 SCL periods and t_BUF) and 39 r to a
+readback. With lines that follow the pad, T_DATA = 10,631 + 84 = 10,715 and T_MAINT =
+4,916 + 84 = 5,000 cycles. With the Fast-mode rise of 300 ns (70 % reached about 430 ns after
+the release, section 8: 21 cycles later; 22 counted here, a cycle's margin) they are at most
+12,563 and 5,858. Clock stretching adds its length to both.
+
+=====  ==========  ===========================  ===========================
+ODR    P (cycles)  sensors, lines at the pad    sensors, 300 ns rise
+=====  ==========  ===========================  ===========================
+800    62,500      1 .. 3 (B = 57,860 at 3)     1 .. 2 (B = 49,405 at 2)
+400    125,000     1 .. 7 (B = 120,720 at 7)    1 .. 5 (B = 110,526 at 5)
+200    250,000     1 .. 8 (B = 136,435 at 8)    1 .. 8 (B = 171,647 at 8)
+=====  ==========  ===========================  ===========================
+
+At 800 Hz one bus so carries three sensors with lines at the pad and two with the 300 ns
+rise; two ADXL345, the two addresses it offers, fit whatever the rise time. The longest legal
+low phase (L 115) at Hc 45 (T_DATA 13,655, T_MAINT 6,365) keeps two as well (B = 53,695 with
+lines at the pad, 60,955 with the 300 ns rise). More sensors need a lower data rate in the init
+table (BW_RATE 0x0C, 400 Hz, or 0x0B, 200 Hz) and a WATCHDOG_CYCLES of two of those periods
+(250,000 or 500,000).
 
 11. Reuse of the SPI sequencer's units
 ======================================

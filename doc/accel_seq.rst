@@ -108,6 +108,82 @@ Other figures are named constants in the package: ``SyncStages`` = 2, ``InitEntr
 ``InitRetries`` = 3, ``PollPeriodDefault`` = 15,625 cycles, ``MaxBurstBytes`` = 6.
 Non-default configurations are built through thin wrapper tops in the test tree.
 
+3.1 Bus budget
+--------------
+
+The parts' output data rate (ODR) is not a field of ``CFG``: software sets it in the init
+table (BW_RATE), and the block cannot check it. A configuration is legal only where the
+bus budget B is shorter than the sample period P of every part on the bus: 50,000,000 / ODR
+cycles, or the part's shortest period where its data clock has a tolerance. Within the
+budget every data-ready that qualifies in RUN is read before the part's next sample replaces
+it, and a healthy sensor is never taken for stuck (section 6). Outside it either can fail,
+and nothing flags it.
+
+::
+
+   nCS falls (a's read)                                        nCS rises (a's re-read)
+   v                                                                                v
+   |== read (a) ==|--- up to N - 1 other reads, k MAINT accesses ---|== re-read (a) ==|
+   |<------------------------------ at most B ------------------------------------->|
+   |<-------------------------------------- P ---------------------------------------->|
+   ^ a sample lands here, held                             the part's next sample ^
+
+B bounds the time from the nCS fall of a sensor's read to the nCS rise of its re-read
+(section 6). A sample that lands while the read holds nCS low is held, loaded as nCS rises
+and read by the re-read. The part's next sample comes P after the held one, so with B < P it
+comes after the re-read's nCS rise and the re-read's window sees INT low. The re-read waits
+for at most N - 1 other reads (round robin, section 9) and for the MAINT accesses granted
+meanwhile. Every MAINT grant restarts the aging count, and while a DATA request waits a MAINT
+access is granted only once aged (section 9): after the first in the span, each needs 15,625
+cycles since the one before, in which the bus carries that access (T_MAINT) and otherwise
+only the other sensors' reads. So at most k accesses go between:
+
+   B = (N + 1) x T_DATA + k x T_MAINT
+   k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT))
+
+T_DATA = 116H + 1 and T_MAINT = 36H + 1 are the bus times from one grant to the next of a
+six-byte read and of a one-byte access (697 and 217 at the default, section 4.2). The last
+T_DATA holds the re-read's nCS-low time (114H) and the three cycles from the end of the
+read's T_DATA to the re-read's request (2H + 2 cycles after the read's response). In them
+another request may take the bus: another sensor's read, or a MAINT access that has not
+aged, which restarts the aging count and is the first of the k. B also bounds the time from
+a data-ready rise at the pin to the nCS fall of its read (``glitch_cycles`` + 3 cycles to the
+request and 2 from its grant to the nCS fall, with the transfer on the bus, at most N - 1
+other reads and k accesses in all ahead of it), so every read starts before the part's next
+sample replaces the one it was asked for.
+
+With B < P the part's next sample comes at least 2H - 1 cycles after the re-read's nCS rise,
+two fewer for each apply in the span (an apply holds the grants for two cycles, section 9).
+The re-read's window sees INT low if the part drops INT within that time; the ADXL345 drops
+it as nCS rises.
+
+The first promise has three exceptions: frames dropped at a full FIFO (counted and flagged
+DROP, section 8); sensors in POLL, which read every POLL_PERIOD and not per sample; and the
+first read after init, whose data-ready may have risen during the init (section 6: its frame
+carries the rise the qualifier saw). The second holds for every read, the first after init
+included: within the budget that read is the one in which a sample can land, since a read
+served from a qualify pulse in RUN ends before the part's next sample.
+
+At the default ``sclk_div`` 12 (k = 1), B is 3,702 cycles for four sensors and 6,490 for
+eight: 24 % and 42 % of the 15,625 cycles of 3200 Hz. The largest legal ``sclk_div`` by
+sensor count:
+
+=====  ==========  =====  =====  =====  =====  =====  =====  =====  =====
+ODR    P (cycles)  N = 1  2      3      4      5      6      7      8
+=====  ==========  =====  =====  =====  =====  =====  =====  =====  =====
+3200   15,625      116    80     62     50     42     36     32     28
+1600   31,250      232    162    116    94     80     70     62     54
+800    62,500      254    254    218    180    154    134    116    104
+400    125,000     254    254    254    254    254    234    210    192
+200    250,000     254    254    254    254    254    254    254    254
+=====  ==========  =====  =====  =====  =====  =====  =====  =====  =====
+
+Every SCLK of 2 MHz or more (``sclk_div`` up to 24, the rate the ADXL345 data sheet asks
+for at 3200 Hz and 1600 Hz) keeps the budget at every sensor count; the larger figures of
+those two rows are for ADXL345-class parts without that limit. Eight sensors at 800 Hz need
+``sclk_div`` 104 or less (481 kHz). A rate below 3200 Hz also needs a ``watchdog_cycles`` of
+two of its periods (62,500 at 1600 Hz up to 500,000 at 200 Hz, section 6).
+
 4. The SPI bus and the bit engine
 =================================
 
@@ -293,7 +369,10 @@ Details:
   reset carries 0; init does not restart the count.
 - On entering RUN, if the qualified level is already high, the sensor requests a read at
   once with the qualifier's held timestamp (the last init write enables data-ready, and
-  INT then stays high until read).
+  INT then stays high until read). That timestamp is the rise the qualifier saw: a part
+  that keeps measuring through a long init (a REINIT of a running part, an init that waits
+  for a busy bus) replaces its unread sample with INT still high, so this first frame may
+  carry a sample newer than its TIME.
 - RUN: a qualify pulse makes a read pending with its timestamp. A second qualify pulse
   before the pending read is granted sets OVERRUN and takes the newer timestamp. A qualify
   pulse after the grant makes the next read pending.
@@ -318,13 +397,12 @@ Details:
   granted during the window (one a qualify pulse made pending) ends the window with no
   verdict and leaves the mark as it is: that read takes whatever the part loaded, and its
   own window decides.
-- What the rule assumes of the part: it drops INT within the window, that is by 2H cycles
-  after nCS rose as the window's last cycle sees the pin (240 ns at the default; a part
-  slower than that has each sample read twice); and its sample period is longer than the
-  read, the re-read and the reads of other sensors granted between them, or a sample that
-  lands in both reads is taken for a stuck line. At 3200 Hz the second holds at every
-  sensor count for SCLK of 2 MHz or more (``sclk_div`` up to 24), the rate the data sheet
-  asks for at 3200 Hz.
+- What the rule assumes: the part drops INT within the window (and, within the budget,
+  before its next sample), that is by 2H cycles after nCS rose as the window's last cycle sees the pin (240 ns at the default; a part slower
+  than that has each sample read twice); and the configuration keeps the bus budget of
+  section 3.1, so that the part's next sample comes after the re-read's nCS rise. Outside
+  the budget a sample can land in both the read and its re-read, and the sensor is then
+  taken for stuck.
 - Re-read: the first window that ends with INT held high is taken as a new data-ready. In
   its last cycle (d + 2H) a DATA read becomes pending (``req_valid_o`` from d + 2H + 1)
   with the time base of that cycle as TIME; it carries no flag of its own (not POLLED;
@@ -419,9 +497,10 @@ has a free register to go to in the next cycle.
 ``ivory_scheduler`` is non-preemptive. When the engine is ready, no transfer is being
 handed to it and no apply is due, it grants one request: DATA before MAINT, round-robin
 inside each class starting after the last sensor granted in that class (after reset,
-sensor 0 first). Two INTs qualifying in the same cycle are served back to back, and no
-pending DATA request waits for more than N-1 other DATA grants and at most one MAINT
-grant (below).
+sensor 0 first). Two INTs qualifying in the same cycle are served back to back (unless an
+aged MAINT access goes between them, below), and no
+pending DATA request waits for more than N-1 other DATA grants and the MAINT grants of the
+aging (below): at most one, and one more for every 15,625 cycles it has waited.
 
 Interrupt-driven reads alone cannot fill the bus: eight sensors at 3200 Hz use
 8 x 697 / 15,625 = 36 % of it. Timed polling can: a POLL_PERIOD shorter than the bus needs
@@ -429,8 +508,11 @@ keeps a DATA request pending at every grant, and strict DATA-first would then ho
 or readback access back for ever. So MAINT is aged: once a MAINT request has waited
 15,625 cycles (one 3200 Hz period, ``MaintAgeDefault``) the next grant goes to MAINT
 (round-robin among the MAINT requesters). The wait count restarts at every MAINT grant and
-whenever no MAINT request is pending. Below saturation a MAINT request never waits that
-long, so the aging never changes the order of grants in normal operation.
+whenever no MAINT request is pending. At the default ``sclk_div`` a MAINT request waits that
+long only when polling saturates the bus (eight reads take 5,576 cycles). With a large
+``sclk_div`` a run of reads can outlast 15,625 cycles (eight reads at ``sclk_div`` 104 take
+48,264), and an aged access then goes between two of them; the bus budget (section 3.1)
+counts such accesses.
 
 At grant the scheduler captures the request and the frame metadata; the next cycle it
 hands the request to the engine, which accepts it at once. When the engine's response
@@ -553,6 +635,10 @@ four sensors rising together, last tvalid   3,040 cycles  ~13 + 3 x 697 + 684 + 
 eight sensors together, all served          15,625        ~13 + 7 x 697 + 688: ~5,580
 four sensors, 3200 Hz, 64 periods           no loss       bus load 4 x 697 / 15,625 = 18 %
 ==========================================  ============  ==================================
+
+Within the bus budget of section 3.1 every data-ready in RUN is read before the part's next
+sample: at the default and 3200 Hz, B is 3,702 cycles for four sensors and 6,490 for eight,
+against the period's 15,625.
 
 The single-sensor figure holds with the bus otherwise idle. The scheduler does not preempt
 (section 9), so a data-ready that qualifies in the cycle of a MAINT grant or later waits for
