@@ -12,6 +12,8 @@ WRAPPERS := $(sort $(wildcard tests/accel_seq/wrappers/*.sv))
 # Wrapper tops that the tests also build with other parameters, as top:NAME=VALUE,...;
 # lint and elab check each of these configurations too.
 CONFIG_BUILDS := tb_accel_seq_cfg:NUM_SENSORS=1 tb_accel_seq_cfg:NUM_SENSORS=8 \
+  tb_accel_seq_cfg:NUM_SENSORS=8,SCLK_DIV=104,WATCHDOG_CYCLES=125000 \
+  tb_accel_seq_cfg:NUM_SENSORS=8,SCLK_DIV=28,WATCHDOG_CYCLES=31250 \
   tb_csr_cfg:NUM_SENSORS=8,SCLK_DIV=8,GLITCH_CYCLES=3,WATCHDOG_CYCLES=100000,FIFO_DEPTH=32
 # Shell fragment: for each configuration build, sets top, wrapper and gflags (-G options).
 for_config = for build in $(CONFIG_BUILDS); do \

@@ -88,10 +88,12 @@ class TableEntry(model.InitEntry):
 
 @dataclass
 class Restart:
-    """A restart of the sensor (REINIT, or an apply that changed its table).
+    """A restart of the sensor (REINIT, or an apply that changed its table or enabled it).
 
     It takes effect between earliest_ns (the register write issued) and latest_ns (write
     answered, or apply done); table is the active table from then on (None: unchanged).
+    kind "disable" is an apply that cleared the sensor's ENABLE bit: DISABLED, no request, the
+    table taken up for the next enable (section 10).
     """
 
     earliest_ns: float
@@ -171,6 +173,7 @@ class SensorTimeline:
         force_poll=False,
         restarts=(),
         start_ns=None,
+        init_wait_cycles=None,
     ):
         if poll_period >= cfg.watchdog_cycles:
             raise model.ModelAmbiguity(
@@ -185,6 +188,9 @@ class SensorTimeline:
         self.force_poll = force_poll
         self.restarts = sorted(restarts, key=lambda restart: restart.earliest_ns)
         self.start_ns = timebase.zero_edge_ns if start_ns is None else start_ns
+        # Longest wait of the first init access after a restart (None: bus_wait_cycles). With
+        # DATA reads pending at every grant a MAINT request waits until it has aged (section 9).
+        self.init_wait_cycles = init_wait_cycles
         self.beats: list[FaultBeat] = []
         self.errors: list[str] = []
         self.events: list[tuple[str, float]] = []
@@ -327,7 +333,20 @@ class SensorTimeline:
             self.poll_segments[self.poll["segment"]].end_ns = time_ns
         self.poll = None
         self.current_restart = restart
+        if restart.kind == "disable":
+            self._disable(time_ns, restart.table)
+            return
         self._enter_init(time_ns, restart.kind, restart.table)
+        if not self.entries:
+            self._init_without_entries(restart.earliest_ns, restart.latest_ns)
+
+    def _disable(self, time_ns, table):
+        """ENABLE off: any request withdrawn, no transfer until an apply enables the sensor again."""
+        if table is not None:
+            self.table = tuple(table)
+        self.pending = None
+        self._clear_reread()
+        self._set_state(time_ns, pkg_structs.STATE_DISABLED)
 
     def _on_watchdog(self, time_ns):
         margin = self.ns(EVENT_MARGIN_CYCLES)
@@ -341,6 +360,8 @@ class SensorTimeline:
         self.watchdog_ns = None
         self.events.append(("stale", time_ns))
         self._enter_init(time_ns, "stale")
+        if not self.entries:
+            self._init_without_entries(time_ns, time_ns)
 
     def _on_expiry(self, time_ns):
         poll = self.poll
@@ -475,6 +496,11 @@ class SensorTimeline:
             if start < restart.earliest_ns < transaction["end_ns"]:
                 raise model.ModelAmbiguity(f"{self._where(start)}: a restart arrives while a transfer runs")
             if restart.earliest_ns <= start <= restart.latest_ns + CLK_NS:
+                # A restart into a table without entries enters RUN at once: the read that the
+                # qualified level made pending may start inside the restart's window.
+                entered_run = self.state == pkg_structs.STATE_RUN and self.history[-1][0] >= restart.earliest_ns
+                if entered_run and not self.entries:
+                    continue
                 if self.state != pkg_structs.STATE_INIT or self.entry_index != 0 or not self.phase_write:
                     raise model.ModelAmbiguity(
                         f"{self._where(start)}: a transfer starts inside a restart window"
@@ -559,6 +585,8 @@ class SensorTimeline:
                 self._error(start, f"first init write {(start - since) / CLK_NS:.0f} cycles after the reset")
         elif self.current_restart is not None:
             latest = self.current_restart.latest_ns
+            if self.init_wait_cycles is not None:
+                wait = self.ns(self.init_wait_cycles)
             if start > latest + wait:
                 self._error(start, f"init started {(start - latest) / CLK_NS:.0f} cycles after the {reason}")
 
@@ -587,6 +615,36 @@ class SensorTimeline:
                 self.pending = dict(stamp=run.stamp, rise_ns=run.rise_ns, overrun=False, polled=False, since_ns=entry_ns)
         # Pulses close to the entry give the same pending read as the level: taken as pulses.
         self.qualify_index = bisect.bisect_right([run.qualify_ns for run in self.runs], entry_ns - margin)
+
+    def _init_without_entries(self, earliest_ns, latest_ns):
+        """A table without enabled entries is done as INIT starts (section 6): RUN, or POLL under
+        MODE, somewhere between earliest_ns and latest_ns (the restart's window), with a read
+        pending at once if the qualified level is high then."""
+        cfg = self.cfg
+        margin = self.ns(model.RUN_ENTRY_MARGIN_CYCLES)
+        window_lo, window_hi = earliest_ns - margin, latest_ns + margin
+        close = [run.qualify_ns for run in self.runs if window_lo <= run.qualify_ns <= window_hi]
+        if close:
+            raise model.ModelAmbiguity(f"{self._where(close[0])}: INT qualifies as an init without entries ends")
+        if self.force_poll:
+            self._init_done(earliest_ns)
+            return
+        entry_ns = earliest_ns + self.ns(model.RUN_ENTRY_CYCLES)
+        self.events.append(("init_done", earliest_ns))
+        self.first_pending = True
+        self.pending = None
+        self._set_state(entry_ns, pkg_structs.STATE_RUN)
+        self._clear_reread()
+        self.watchdog_ns = entry_ns + self.ns(cfg.watchdog_cycles)
+        earlier = [run for run in self.runs if run.qualify_ns < window_lo]
+        if earlier:
+            run = earlier[-1]
+            low = run.level_low_ns
+            if low is not None and window_lo <= low <= window_hi:
+                raise model.ModelAmbiguity(f"{self._where(low)}: INT level falls as RUN starts")
+            if low is None or low > window_hi:
+                self.pending = dict(stamp=run.stamp, rise_ns=run.rise_ns, overrun=False, polled=False, since_ns=entry_ns)
+        self.qualify_index = bisect.bisect_right([run.qualify_ns for run in self.runs], window_hi)
 
     def _data_transaction(self, transaction, cut):
         start = transaction["start_ns"]

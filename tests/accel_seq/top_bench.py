@@ -91,6 +91,9 @@ class TopBench:
     # Default poll interval of wait_for() and of wait_read_end(), in cycles.
     WAIT_STEP_CYCLES = 20
     READ_END_STEP_CYCLES = 2
+    # True: wait_for() steps by time, one simulator callback per step instead of one per rising
+    # edge (long waits at low data rates); the phase to the clock is kept.
+    WAIT_BY_TIME = False
 
     def __init__(self, dut, num_sensors=NUM_SENSORS, async_arrival=True):
         self.dut = dut
@@ -247,7 +250,10 @@ class TopBench:
         while not condition():
             if waited >= limit_cycles:
                 raise AssertionError(f"{what}: not seen within {limit_cycles} cycles (at {now_ns():.0f} ns)")
-            await ClockCycles(self.dut.clk_i, step)
+            if self.WAIT_BY_TIME:
+                await self.delay(step)
+            else:
+                await ClockCycles(self.dut.clk_i, step)
             waited += step
 
     def bus_idle(self):

@@ -1,9 +1,12 @@
-// Test top: the sequencer built for NUM_SENSORS sensors, every other configuration field at its
-// default. Same flat ports as ivory_accel_seq; the nCS and data-ready vectors are NUM_SENSORS wide.
+// Test top: the sequencer built for NUM_SENSORS sensors, SCLK_DIV and WATCHDOG_CYCLES, the other
+// configuration fields at their defaults. Same flat ports as ivory_accel_seq; the nCS and
+// data-ready vectors are NUM_SENSORS wide.
 module tb_accel_seq_cfg
   import ivory_accel_pkg::*;
 #(
-    parameter int unsigned NUM_SENSORS = AccelCfgDefault.num_sensors
+    parameter int unsigned NUM_SENSORS = AccelCfgDefault.num_sensors,
+    parameter int unsigned SCLK_DIV = AccelCfgDefault.sclk_div,
+    parameter int unsigned WATCHDOG_CYCLES = AccelCfgDefault.watchdog_cycles
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -43,9 +46,9 @@ module tb_accel_seq_cfg
 
   localparam accel_cfg_t Cfg = '{
       num_sensors: NUM_SENSORS,
-      sclk_div: AccelCfgDefault.sclk_div,
+      sclk_div: SCLK_DIV,
       glitch_cycles: AccelCfgDefault.glitch_cycles,
-      watchdog_cycles: AccelCfgDefault.watchdog_cycles,
+      watchdog_cycles: WATCHDOG_CYCLES,
       fifo_depth: AccelCfgDefault.fifo_depth
   };
 
