@@ -323,13 +323,16 @@ lint-i2c-tb:
 
 # ---- I2C sequencer test top (tests/accel_i2c/wrappers/tb_accel_i2c_cfg.sv): Verilator and slang lint ----
 # One build per configuration the top-level tests build through the wrapper
-# (tests/accel_i2c/test_i2c_top_streaming.py: NUM_SENSORS 1, and 8 with the 400 Hz watchdog).
+# (tests/accel_i2c/test_i2c_top_streaming.py: NUM_SENSORS 1, and 8 with the 200 Hz watchdog;
+# tests/accel_i2c/test_i2c_top_bus_budget.py: 3 with the 800 Hz and 7 with the 400 Hz watchdog).
 I2C_TOP_TB_COMMON := GLITCH_CYCLES=8,FIFO_DEPTH=16,SCL_LOW_CYCLES=80,SCL_HIGH_CYCLES=45,STRETCH_LIMIT=50000
 # The error tests' second build (tests/accel_i2c/test_i2c_top_faults_timing.py; TIMING_CONFIG in
 # tests/accel_i2c/test_i2c_top_faults.py).
 I2C_TOP_FAULTS_TIMING := NUM_SENSORS=2,WATCHDOG_CYCLES=125000,GLITCH_CYCLES=8,FIFO_DEPTH=16,SCL_LOW_CYCLES=115,SCL_HIGH_CYCLES=45,STRETCH_LIMIT=2000
 I2C_TOP_TB_BUILDS := NUM_SENSORS=1,WATCHDOG_CYCLES=125000,$(I2C_TOP_TB_COMMON) \
-  NUM_SENSORS=8,WATCHDOG_CYCLES=250000,$(I2C_TOP_TB_COMMON) \
+  NUM_SENSORS=8,WATCHDOG_CYCLES=500000,$(I2C_TOP_TB_COMMON) \
+  NUM_SENSORS=3,WATCHDOG_CYCLES=125000,$(I2C_TOP_TB_COMMON) \
+  NUM_SENSORS=7,WATCHDOG_CYCLES=250000,$(I2C_TOP_TB_COMMON) \
   $(I2C_TOP_FAULTS_TIMING)
 
 .PHONY: lint-i2c-top-tb

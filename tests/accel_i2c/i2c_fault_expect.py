@@ -46,7 +46,7 @@ I2C_INIT_TABLE = (
 class I2cConfig(model.Config):
     """The I2C block's configuration in the sequencer model's terms. sclk_div is the stuck
     window the I2C top gives the reused units (section 11); the bus figures are section 4.4's
-    for a line that follows the pad, and the hand-off is t_BUF plus the scheduler's two cycles
+    for a line that follows the pad, and the hand-off is t_BUF plus the scheduler's one cycle
     (section 10)."""
 
     num_sensors: int = 2
@@ -75,7 +75,7 @@ class I2cConfig(model.Config):
         return max(self.write_cycles(1), self.read_cycles(1))
 
     def gap_cycles(self) -> int:
-        return self.scl_low_cycles + 3 + 2
+        return self.scl_low_cycles + 3 + 1
 
 
 def config_from(values: dict) -> I2cConfig:

@@ -89,6 +89,11 @@ class Adxl345I2cTarget:
                           after START) that are stretched; None: every one
       sda_stuck           SDA pulled low without end (set_sda_stuck)
       hold_sda_falls      SDA pulled low until this many more SCL falls have passed
+
+    Option: hold_through_restart (default False) holds the data registers from the acknowledge of
+    address + W of a transfer, through its repeated START, to the STOP (a part that takes the
+    whole combined transfer as its multiple-byte read); by default the hold starts at the
+    acknowledge of address + R.
     """
 
     def __init__(self, bus, address, name="target", seed=0, int_pin=None, int_set=None):
@@ -113,6 +118,7 @@ class Adxl345I2cTarget:
         self.hold_sda_falls = 0
         self.hold_sda_active = False
         self.hold_sda_freed_after = None
+        self.hold_through_restart = False
         # Protocol state.
         self.phase = IDLE
         self.bits = 0
@@ -134,6 +140,7 @@ class Adxl345I2cTarget:
         self._sample_source = None
         self._deferred_sample = None
         self.addressed = False  # between this target's address ACK and the STOP or Sr
+        self.holding_through_restart = False  # hold_through_restart: from Sr to the STOP
         # Records.
         self.transfers: list[dict] = []
         self.writes: list[tuple[int, int]] = []
@@ -210,7 +217,7 @@ class Adxl345I2cTarget:
         """A sample taken now, as the data-ready generator takes them: while the master reads
         this target the part holds its data registers and loads the sample at the STOP (the
         newest sample wins); otherwise at once. Returns True when the sample was held."""
-        if self.addressed:
+        if self.addressed or self.holding_through_restart:
             self._deferred_sample = list(values)
             return True
         self.load_sample(values)
@@ -349,7 +356,12 @@ class Adxl345I2cTarget:
             self.samples[-1].read_ns = now_ns()
             self.samples[-1].read_bytes = list(segment["sent"]) if segment else None
         self._read_data_regs = set()
+        was_addressed = self.addressed
         self.addressed = False
+        if repeated and self.hold_through_restart and was_addressed:
+            self.holding_through_restart = True
+            return
+        self.holding_through_restart = False
         if self._deferred_sample is not None and not self.addressed:
             values = self._deferred_sample
             self._deferred_sample = None

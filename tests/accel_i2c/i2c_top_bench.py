@@ -162,7 +162,8 @@ class Timing:
 
     def init_cycles(self, entries):
         """One sensor's init table with nothing else on the bus (section 10)."""
-        hand_off = self.bus_free + 2
+        # t_BUF to the accepting edge and the scheduler's one hand-off cycle (section 10).
+        hand_off = self.bus_free + 1
         return entries * (self.write_cycles(1) + hand_off + self.read_cycles(1) + hand_off)
 
 
