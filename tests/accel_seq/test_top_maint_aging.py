@@ -23,7 +23,8 @@ Since DATA is pending at every grant, no access may start before its request has
 15,625 cycles either (measured from the previous nCS rise, never later than the request; with
 GRANT_MARGIN_CYCLES of tolerance), and the bus must stay busy back to back all the while (the
 evidence of saturation). A DATA read never waits for more than N-1 = 3 other DATA grants and
-one MAINT grant, nor longer than 4 x 696 + 216 cycles and the slack (fault_expect).
+one MAINT grant (section 9 allows one more per 15,625 cycles waited; every wait here is far
+shorter), nor longer than 4 x 696 + 216 cycles and the slack (fault_expect).
 
 Expected beats: sensors 2 and 3 and sensor 1 (split at its re-init, sequence numbers running on)
 come from model.py. Sensor 0 is compared with an expectation written here: model.py before the
@@ -563,7 +564,8 @@ class AgingBench(TopBench):
 
     def fairness(self, data_reads):
         """Section 9: a pending DATA request waits for at most N-1 other DATA grants and one MAINT
-        grant. Returns the worst (wait cycles, other DATA grants, MAINT grants) seen."""
+        grant (one more for every 15,625 cycles waited; every wait here is shorter). Returns the
+        worst (wait cycles, other DATA grants, MAINT grants) seen."""
         margin_ns = model.GRANT_MARGIN_CYCLES * CLK_NS
         accesses = self.maint_accesses()
         worst = [0, 0, 0]
