@@ -52,6 +52,14 @@ names and are turned into numbers by CRC-32. Every simulation has a cycle watchd
 
 ## SPI accelerometer sequencer `ivory_accel_seq` (version 1.1)
 
+A configuration is legal only within the bus budget (spec section 3.1): every part's sample
+period must exceed B = (N + 1) x T_DATA + k x T_MAINT, the longest time from a read's nCS fall
+to the end of its re-read. At the default SCLK_DIV 12 that holds for eight sensors at 3200 Hz
+(B = 6,490 of 15,625 cycles); the section's table gives the largest SCLK_DIV for each sensor
+count and data rate (eight sensors at 800 Hz: 104). The block cannot check it, since the data
+rate is a value of the init table. Within it no data-ready is left unread and no healthy sensor
+is taken for stuck.
+
 ### Tests (`make test`, `tests/accel_seq/`)
 
 | area | tests | what is checked |
@@ -59,10 +67,10 @@ names and are turned into numbers by CRC-32. Every simulation has a cycle watchd
 | SPI bit engine | `test_spi3w_engine.py` | reads and writes of 1 to 6 bytes to every sensor index, back-to-back transfers, exact nCS-low times, reset at random points and between the command byte and the turnaround, writes decoded by sigrok-cli |
 | qualifier, time base, reset | `test_int_qualifier.py`, `test_reset_sync.py` | pulses of 1..7 cycles never qualify, 8 or more always do; asynchronous pulses; timestamps; reset synchronizer release and bypass |
 | frame builder, FIFO | `test_frame_builder.py`, `test_stream_fifo.py` | axis assembly, SUSPECT; capacity, drop-newest, DROP on the next beat, random ready, depths 2, 16 and 32 |
-| scheduler | `test_scheduler.py`, `test_scheduler_aging.py` | DATA before MAINT, MAINT aging, round-robin order and bound, metadata captured at grant, apply rules |
+| scheduler | `test_scheduler.py`, `test_scheduler_aging.py`, `test_scheduler_budget.py` | DATA before MAINT, MAINT aging, round-robin order and bound, metadata captured at grant, apply rules; at the bus times of SCLK_DIV 102 (N = 4 and 8): no DATA request sees more than N-1 other DATA grants or more than 1 + floor(W / 15,625) MAINT grants in a wait of W cycles, two aged grants in one wait, aged grants at least 15,625 cycles apart, a re-read's span within the bus budget |
 | sensor controller | `test_sensor_ctrl_poll_stale.py`, `test_poll_watchdog.py`, `test_sensor_ctrl_reread.py` | a poll read waiting past the watchdog goes stale and re-inits; the watchdog guards only poll reads; the stuck window to the cycle, the re-read of a sample held through its read (TIME, flags), STUCK only after the re-read's window, INT held high since the grant, a rise since the grant left to the qualifier, a read granted inside the window, the mark cleared by a low cycle, restart and MODE |
 | register block | `test_csr.py` | every register's reset value and access, strobes, AW/W order, SLVERR over the whole map, shadow and active copies around apply, status, counters, interrupt |
-| top level | `test_top_streaming.py`, `test_top_registers.py`, `test_top_faults.py`, `test_top_polling.py`, `test_top_state_edges.py`, `test_top_latency_maint.py`, `test_top_maint_aging.py`, `test_top_timebase_wrap.py`, `test_top_reread.py`, `test_top_init_masks.py` | init (also decoded by sigrok-cli); parts that read unimplemented register bits as zero pass init with the default table and stream; a sample that lands during its own sensor's read (after a reset held longer than a sample period, and while streaming) read once more, none lost, no STUCK; a stuck line flagged after its re-read; four sensors at 3200 Hz for 64 periods beat-exact with the model, latency, same-cycle INTs, glitches, NUM_SENSORS 1 and 8, backpressure; registers while streaming; stale, stuck, init retries and FAILED, floating SDIO, resets at 24 points; polling; every controller state edge; latency with a maintenance access in flight; init under saturating polls; the time base's 2^32 wrap (a deposit in the bench) |
+| top level | `test_top_streaming.py`, `test_top_registers.py`, `test_top_faults.py`, `test_top_polling.py`, `test_top_state_edges.py`, `test_top_latency_maint.py`, `test_top_maint_aging.py`, `test_top_timebase_wrap.py`, `test_top_reread.py`, `test_top_init_masks.py`, `test_top_bus_budget.py` | init (also decoded by sigrok-cli); parts that read unimplemented register bits as zero pass init with the default table and stream; a sample that lands during its own sensor's read (after a reset held longer than a sample period, and while streaming) read once more, none lost, no STUCK; a stuck line flagged after its re-read; four sensors at 3200 Hz for 64 periods beat-exact with the model, latency, same-cycle INTs, glitches, NUM_SENSORS 1 and 8, backpressure; registers while streaming; stale, stuck, init retries and FAILED, floating SDIO, resets at 24 points; polling; every controller state edge; latency with a maintenance access in flight; init under saturating polls; the time base's 2^32 wrap (a deposit in the bench); at the edge of the bus budget (eight sensors, SCLK_DIV 104 at 800 Hz and 28 at 3200 Hz) all eight reads pending at once, the first sensor's next sample swept over its read from its first cycle, the re-read behind the seven other reads (and aged init accesses): no STUCK, no POLLED beat, every sample read once, the span within the budget |
 
 Every top-level test runs the SPI bus monitor (the specification's timing table, SDIO
 contention, one nCS low at a time). INT edges and the plant's SDIO output land at a random
@@ -117,14 +125,19 @@ with the default SCL_LOW_CYCLES 80 and SCL_HIGH_CYCLES 45; legal ranges L 80..11
 own SCL pull at every legal L. After reset only slots 0 and 1 are enabled (the ADXL345 offers
 two addresses, 0x53 and 0x1D); software enables slots 2..7 after writing their DEVICE_ADDR.
 
+The SPI block's bus budget holds on this bus with its own figures (I2C spec section 10): at
+800 Hz one bus carries three sensors with lines that follow the pad and two with the Fast-mode
+300 ns rise (the ADXL345's two addresses fit either way); more need a lower data rate.
+
 ### Tests (`make test`, `tests/accel_i2c/`)
 
 | area | tests | what is checked |
 | --- | --- | --- |
 | I2C bit engine | `test_i2c_engine.py`, `test_i2c_engine_faults.py`, `test_i2c_engine_timing.py`, `test_i2c_engine_review.py`, `test_i2c_bench.py` | every transfer shape, exact cycle counts, address and data NACK, clock stretching below and past STRETCH_LIMIT, bus clear after 1..9 clocks and its START and STOP, t_BUF, reset at random points, the sampling point, the ends of the legal ranges with 300 ns transitions, out-of-range configurations refused; the bus monitor checks the Fast-mode timing table on every transfer |
 | register block, I2C map | `test_i2c_csr.py` | every register's reset value and access, SLVERR over the whole map, DEVICE_ADDR shadow and active around apply, NACK, bus-clear and bus-stuck counters and IRQ bits, W1C, a random sequence; 1, 2 and 8 sensors, range ends |
-| top: streaming | `test_i2c_top_streaming.py` | init of two sensors (0x53, 0x1D) with readback, the init writes decoded by sigrok-cli; two sensors at 800 Hz for 64 periods beat-exact with the SPI sequencer's model, none lost; latency; glitches 1..7 never start a transfer, 8 or more always do; NUM_SENSORS 1 and 8 |
+| top: streaming | `test_i2c_top_streaming.py` | init of two sensors (0x53, 0x1D) with readback, the init writes decoded by sigrok-cli; two sensors at 800 Hz for 64 periods beat-exact with the SPI sequencer's model, none lost; latency; glitches 1..7 never start a transfer, 8 or more always do; NUM_SENSORS 1, and 8 at 200 Hz |
 | top: stuck window, SCL fall | `test_i2c_top_stuck_window.py`, `test_i2c_top_scl_fall.py` | a sample that the target takes during its own read is read once more, none lost, no STUCK; STOP rises of 240 to 440 ns (SDA reading high 12 to 22 cycles after the release) leave healthy sensors in RUN with exact beats; t_LOW on the wire at least 1.3 us in every clock with a 300 ns fall of the master's own SCL pull |
+| top: bus budget | `test_i2c_top_bus_budget.py` | at the edge of the bus budget (three sensors at 800 Hz, seven at 400 Hz, default SCL): every read pending at once, the first sensor's next sample swept over its target's hold (from its acknowledge of address + R, and for a part that holds from address + W), the re-read behind the other reads: no STUCK, no POLLED beat, every sample read once, the span within the budget; the budget formula against section 10's figures |
 | top: errors | `test_i2c_top_faults.py`, `test_i2c_top_faults_timing.py` | each error of spec section 5 on either slot (NACK on init and on a data read, SDA held low and the bus clear, SCL stretched past STRETCH_LIMIT, a short stretch, all-0xFF, stale, corrupted readback), reset during a read with the target left driving SDA, DEVICE_ADDR change and apply; the healthy sensor's beats exact meanwhile; also at L 115 / Hc 45 |
 
 ### Measured figures
@@ -177,11 +190,12 @@ No gate-level simulation of this block's netlist has been run.
 | item | reason |
 | --- | --- |
 | SPI: SCLK_DIV 6 and 8 are legal but exceed the ADXL345's 5 MHz SCLK maximum | the legal range is the engine's; the specification (section 3) says so; the default 12 gives 4.17 MHz |
-| SPI: WATCHDOG_CYCLES is a build-time value | an ODR written below 1600 Hz into the init table makes a sensor in RUN go stale between samples |
+| SPI: WATCHDOG_CYCLES is a build-time value | the default (31,250) is two 3200 Hz periods: an ODR of 1600 Hz or lower written into the init table needs a build with two of its periods (spec section 3.1), or a sensor in RUN goes stale between samples |
 | SPI: the 8-sensor latency margin with maintenance in flight is 33 cycles | 3,007 of 3,040 |
 | SPI and I2C: a re-read frame's TIME is the time base in the last cycle of the stuck window, not an INT edge | the part loaded that sample as the read ended, so there is no edge to stamp (spec section 6) |
 | SPI and I2C: a line stuck high is flagged STUCK one read later than by a single window, after one frame of the re-read | the re-read rule (spec section 6); a healthy part whose sample landed during its read is no longer flagged |
-| SPI and I2C: the re-read rule needs the part's sample period to be longer than the read, its re-read and the reads of other sensors between them | otherwise a sample that lands in both reads is taken for a stuck line. Holds at 3200 Hz for SCLK_DIV up to 24 at every sensor count (spec section 6). By an estimate from the cycle counts, not simulated, it fails for much larger SCLK_DIV, and on an I2C bus with five sensors at 800 Hz after a reset that leaves every INT high |
+| SPI and I2C: the bus budget (SPI spec section 3.1, I2C spec section 10) is the integrator's to keep | the parts' data rate is a value in the init table, which the block does not interpret; outside the budget a healthy sensor can be flagged STUCK or a sample replaced before its read, with no flag |
+| SPI and I2C: the first frame after an init that outlasts a sample period (a REINIT of a running part, an init waiting for a busy bus) can carry a sample newer than its TIME | INT stays high while the part replaces an unread sample, so the qualifier sees one rise (spec section 6); the frame carries FIRST |
 | sensor controller: the port-level monitor of the stuck rule restates the design's window and held-high logic | its assertions and formal invariants do not check the rule independently; the unit and top-level tests do (`test_sensor_ctrl_reread.py`, `test_top_reread.py`); no assertion checks that each DATA request has a cause, and no mutant sits on the re-read lines |
 | I2C: a target that drops INT more than about 560 ns after it sees the STOP has every sample read twice | the stuck window (I2C spec sections 8 and 13): duplicate frames, twice the bus time, the two-sensor latency limit not met |
 | layout: port constraints time the neighbouring logic's flops at the ideal clock edge | its clock insertion delay is not known here; the hold figures of the ports are for that assumption (the constraint files give every value's reason) |
@@ -193,7 +207,7 @@ No gate-level simulation of this block's netlist has been run.
 | I2C: no 50 ns spike filter on SCL and SDA | spec section 13 |
 | I2C: BUS_STUCK decision time and grants are estimated by the fault tests, not observed | the engine's response is not visible at the top |
 | I2C: error tests run one fixed seed per test and at N = 2 only | |
-| I2C: the eight-sensor test keeps BW_RATE 0x0D while the bench drives INT at 400 Hz | the target model ignores BW_RATE |
+| I2C: the eight-sensor test keeps BW_RATE 0x0D while the bench drives INT at 200 Hz | the target model ignores BW_RATE; 200 Hz is the rate at which eight sensors keep the bus budget at the default SCL (I2C spec section 10) |
 | temp3w: EEPROM_WAIT_CYCLES and SAMPLE_CYCLES ranges allow values below tWR and tTC | the bench scales them down; a product build must keep the defaults or larger |
 | temp3w: the first reading comes at exactly tTC after Start Convert T | no margin beyond the data sheet's maximum |
 | temp3w: CLK_DIV 30 has 5 % margin on tCL and tCH | the legal minimum |
