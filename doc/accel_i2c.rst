@@ -820,6 +820,7 @@ NACK on init and on a data read, others unaffected   top level
 DEVICE_ADDR change and apply                         top level
 glitch filter 1..7 never, 8+ always                  top level (qualifier as in the SPI block)
 NUM_SENSORS = 1 and 8                                top level (wrapper tops)
+bus budget edge: 3 at 800 Hz, 7 at 400 Hz, re-read   top level (wrapper tops)
 ===================================================  =========================================
 
 13. Limits of this design

@@ -792,6 +792,8 @@ tready held low for ten 3200 Hz periods        tready_held_low_c            test
 NUM_SENSORS = 1, 4 and 8 (one per build)       num_sensors_1_c, _4_c, _8_c  test_top_streaming.py (wrapper tops)
 four sensors, 3200 Hz, 64 periods, no loss     --                           test_top_streaming.py
 latency: one sensor, four and eight together   --                           test_top_streaming.py
+bus budget edge: eight reads pending at once,  --                           test_top_bus_budget.py,
+re-read behind seven reads and aged MAINT                                   test_scheduler_budget.py (unit)
 =============================================  ===========================  ===========================================
 
 ``make coverage`` runs the whole suite (``tests/accel_seq``) built with Verilator's line and
