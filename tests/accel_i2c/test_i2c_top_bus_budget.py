@@ -640,6 +640,8 @@ async def budget_edge_400hz(dut):
 SECTION_10_AT_PAD = (10_715, 5_000, ((800, 3, 57_860), (400, 7, 120_720), (200, 8, 136_435)))
 SECTION_10_RISE = (12_563, 5_858, ((800, 2, 49_405), (400, 5, 110_526), (200, 8, 171_647)))
 RISE_CYCLES = 22
+# Section 10: the longest legal low phase at Hc 45, two sensors at 800 Hz at the pad and with the rise.
+SECTION_10_LONG_LOW = (115, 13_655, 6_365, 2, 53_695, 60_955)
 T_BUF_CLOCKS = 1  # t_BUF counts from a line seen high, as one more SCL high phase
 MAX_SENSORS = 8
 
@@ -662,6 +664,14 @@ def test_bus_budget_figures():
             assert figure < period
             if largest < MAX_SENSORS:
                 assert bus_budget_from(data, maint, largest + 1) >= period
+    low, want_data, want_maint, sensors, at_pad, with_rise = SECTION_10_LONG_LOW
+    long_low = Timing(build_config(scl_low_cycles=low))
+    data, maint = data_read_bus_cycles(long_low), maint_bus_cycles(long_low)
+    assert (data, maint) == (want_data, want_maint)
+    assert bus_budget_from(data, maint, sensors) == at_pad
+    rise_data = data + (read_clocks + T_BUF_CLOCKS) * RISE_CYCLES
+    rise_maint = maint + (readback_clocks + T_BUF_CLOCKS) * RISE_CYCLES
+    assert bus_budget_from(rise_data, rise_maint, sensors) == with_rise
 
 
 # -------------------------------------------------------------------------------------------------

@@ -27,8 +27,9 @@ from test_scheduler import (
     watchdog_ns,
 )
 
-# Bus times (sections 3.1 and 4.2). sclk_div 102 is legal (section 3) and the largest that keeps
-# the budget for eight sensors at 800 Hz (section 3.1): eight reads take longer than three agings.
+# Bus times (sections 3.1 and 4.2). sclk_div 102 is legal (section 3) and inside the budget for
+# eight sensors at 800 Hz (section 3.1's table: 104 is the largest); eight reads take longer than
+# three agings, so one DATA wait can see several aged MAINT grants.
 SCLK_DIV = 102
 HALF_PERIOD = SCLK_DIV // 2  # H
 DATA_BYTES = 6  # the sample read, MaxBurstBytes
@@ -268,6 +269,13 @@ class PortLedger:
             f"sensor {span.sensor}: read granted in {span.first_grant}, re-read in "
             f"{span.reread_grant}"
         )
+        # Section 3.1: at most N - 1 other reads and k MAINT accesses go between.
+        aged_bound = 1 + (self.sensors - 1) * T_DATA // (MAINT_AGE_CYCLES - T_MAINT)
+        if span.maint > aged_bound or span.other_data > self.sensors - 1:
+            self.errors.append(
+                f"{where}: {span.other_data} other reads and {span.maint} MAINT grants in the span;"
+                f" section 3.1 allows {self.sensors - 1} and k = {aged_bound}"
+            )
         limit = self.sensors * T_DATA + span.maint * T_MAINT + REREAD_HANDOFF
         if span.cycles > limit:
             self.errors.append(

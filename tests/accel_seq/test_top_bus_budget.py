@@ -60,7 +60,10 @@ class Scenario:
 
 
 # Section 3.1 table: the largest legal sclk_div for eight sensors at 800 Hz and 3200 Hz; the
-# watchdog two sample periods, as the configuration default is for 3200 Hz.
+# watchdog two sample periods, as the configuration default is for 3200 Hz. B is a bound: the
+# rounds reach N x T_DATA and the re-read's nCS-low time (and two aged accesses at 800 Hz), which
+# at 800 Hz stays well under P, so there only the precondition places the build at the edge; at
+# 3200 Hz the same stimulus fails one step beyond it.
 SCENARIO_800 = Scenario(odr_hz=800, sclk_div=104, watchdog_cycles=125_000)
 SCENARIO_3200 = Scenario(odr_hz=3200, sclk_div=28, watchdog_cycles=31_250)
 
@@ -406,7 +409,8 @@ def check_round(bench, round_, timelines):
     if others != sorted(round_.pending - {first}):
         errors.append(f"{where}: DATA reads of sensors {others} between sensor {first}'s read and its re-read,"
                       f" expected every other pending sensor once: {sorted(round_.pending - {first})}")
-    maint = [t for sensor, t in between if sensor == round_.maint_sensor]
+    # Every one-byte access in the span counts, not only the MAINT sensor's.
+    maint = [transfer for _, transfer in between if not fe.is_data_read(transfer)]
     want_maint = 0 if round_.maint_sensor is None else aged_maint_before_reread(cfg.sclk_div, len(round_.pending) - 1)
     if len(maint) != want_maint:
         errors.append(f"{where}: {len(maint)} MAINT accesses between sensor {first}'s read and its re-read, the"
@@ -420,7 +424,9 @@ def check_round(bench, round_, timelines):
     span = timebase.cycles_between(read["start_ns"], reread["end_ns"])
     budget = bus_budget_cycles(bench.num_sensors, cfg.sclk_div)
     placed = next((p for p in bench.placed[first] if p["read_start_ns"] == round_.fall_ns), None)
-    next_due_ns = placed["due_ns"] + bench.period_ns if placed else 0.0
+    if placed is None:
+        return errors + [f"{where}: no sample placed in sensor {first}'s read (bench)"]
+    next_due_ns = placed["due_ns"] + bench.period_ns
     if span > budget:
         errors.append(f"{where}: {span} cycles from sensor {first}'s nCS fall to its re-read's nCS rise, B is"
                       f" {budget:.0f}")
