@@ -806,8 +806,8 @@ property never hit or never built, and on a run without a coverage file. Code in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
 configuration builds has no coverage points at all and so does not show in the figures.
 
-Measured by ``make coverage`` in ``.ci/run`` on a clean clone (73 tests, 67 simulation runs
-merged, 488 s for the tests on 8 workers, with a layout running beside them):
+Measured by ``make coverage`` in ``.ci/run`` on a clean clone (77 tests, 71 simulation runs
+merged, 679 s for the tests on 8 workers):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
@@ -996,31 +996,32 @@ without the assertion sections, the whole unit as one partition proved by SAT), 
 fails unless the proof passes. The target fails on any row that is neither killed, proved
 equivalent nor waived (at most two, each with its reason in the table).
 
-Measured by ``make mutants`` (8 jobs) in ``.ci/run`` on a clean clone, with a layout running
-beside it: 29 of 30 killed by their tests; one, a default of the POLL_PERIOD read-modify-write
-that every POLL_PERIOD write overwrites, proved equivalent by eqy in 177 s; none waived; 384 s
-in all, the baseline runs of the nine tests used included. The rows find their lines by text;
+Measured by ``make mutants`` (8 jobs) in ``.ci/run`` on a clean clone: 29 of 30 killed by
+their tests; one, a default of the POLL_PERIOD read-modify-write that every POLL_PERIOD write
+overwrites, proved equivalent by eqy in 232 s; none waived; 326 s in all, the baseline runs of
+the nine tests used included. The rows find their lines by text;
 the controller's rows still plant the same faults after the re-read rule moved their lines. As a check that the eqy set-up can
 fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
-minute. A run with eight jobs on an idle machine has not been measured.
+minute.
 
 14.4 Run times
 --------------
 
 Wall clock of the closure targets, measured once in ``.ci/run`` on a clean clone on the
-8-core machine while a layout ran beside it:
+8-core machine (nothing else running):
 
 ========================================  ==========  ============================================
 target                                    wall time   notes
 ========================================  ==========  ============================================
-``make test``                             952 s       170 tests of the three blocks, 8 workers
-``make coverage``                         488 s       the 73 tests of this block (report extra)
-``make formal``                           28 s        eight proofs, eight at a time
-``make mutants``                          384 s       nine baseline runs, 29 simulations, one eqy
+``make test``                             858 s       177 tests of the three blocks, 8 workers
+``make coverage``                         679 s       the 77 tests of this block (report extra)
+``make formal``                           41 s        eight proofs, eight at a time
+``make mutants``                          326 s       nine baseline runs, 29 simulations, one eqy
 ========================================  ==========  ============================================
 
 The Verilator builds take most of the coverage and mutant time (each mutant is a fresh build
-of its test's top). Runs on an idle machine have not been measured.
+of its test's top); the two eight-sensor bus-budget tests take about three minutes of
+simulation on one worker.
 
 15. Known issues
 ================

@@ -99,10 +99,13 @@ phase inside the cycle and inside t_SDO.
 | gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the netlist (`6_final.v`) of revision 4d6c62a with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,720 s) | beats equal to the model | `make gl-test` |
 
 Per-unit coverage and the exclusions with their reasons are in the specification, section 14,
-and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone of revision 5b83f42
-with HOME unset took 32 min on the 8-core machine with a layout running beside it: `make test`
-170 pytest items in 15 min 52 s, `make coverage` 73 items in 8 min 8 s, `make formal` 8 proofs
-at 8 jobs (the longest 28 s), `make mutants` 384 s at 8 jobs.
+and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone of revision 580041f
+with HOME unset took 38 min on the 8-core machine, more than the half hour it aims at (the
+bus-budget tests put about three minutes of simulation each on one worker): `make test` 177
+pytest items in 14 min 17 s, `make coverage` 77 items in 11 min 19 s, `make formal` 8 proofs at
+8 jobs (the longest 41 s), `make mutants` 326 s at 8 jobs. After that revision only comments,
+test-plan rows and review edits of the three bus-budget test files changed; those files were
+run again (7 items, passed).
 
 The layout figures are those of one `make pnr BLOCK=accel_seq` run (87 min of flow stages on
 the 8-core machine, a test run beside it for part of the time) on revision 4d6c62a, whose RTL
