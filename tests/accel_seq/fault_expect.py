@@ -590,7 +590,11 @@ class SensorTimeline:
             if start > latest + wait:
                 self._error(start, f"init started {(start - latest) / CLK_NS:.0f} cycles after the {reason}")
 
-    def _init_done(self, end_ns):
+    def _init_done(self, end_ns, window_ns=None):
+        """INIT ends at end_ns: RUN (or POLL under MODE) RUN_ENTRY_CYCLES later, with a read pending
+        if the qualified level is high then. window_ns (lo, hi): the span in which RUN may start
+        when the entry time is known only that well (a table without entries); by default the
+        entry within RUN_ENTRY_MARGIN_CYCLES."""
         cfg = self.cfg
         entry_ns = end_ns + self.ns(model.RUN_ENTRY_CYCLES)
         self.events.append(("init_done", end_ns))
@@ -604,39 +608,9 @@ class SensorTimeline:
         self._clear_reread()
         self.watchdog_ns = entry_ns + self.ns(cfg.watchdog_cycles)
         margin = self.ns(model.RUN_ENTRY_MARGIN_CYCLES)
+        window_lo, window_hi = window_ns or (entry_ns - margin, entry_ns + margin)
         # The qualified level on entry: the newest run that qualified before RUN, if still high.
-        earlier = [run for run in self.runs if run.qualify_ns <= entry_ns - margin]
-        if earlier:
-            run = earlier[-1]
-            low = run.level_low_ns
-            if low is not None and abs(low - entry_ns) <= margin:
-                raise model.ModelAmbiguity(f"{self._where(low)}: INT level falls as RUN starts")
-            if low is None or low > entry_ns:
-                self.pending = dict(stamp=run.stamp, rise_ns=run.rise_ns, overrun=False, polled=False, since_ns=entry_ns)
-        # Pulses close to the entry give the same pending read as the level: taken as pulses.
-        self.qualify_index = bisect.bisect_right([run.qualify_ns for run in self.runs], entry_ns - margin)
-
-    def _init_without_entries(self, earliest_ns, latest_ns):
-        """A table without enabled entries is done as INIT starts (section 6): RUN, or POLL under
-        MODE, somewhere between earliest_ns and latest_ns (the restart's window), with a read
-        pending at once if the qualified level is high then."""
-        cfg = self.cfg
-        margin = self.ns(model.RUN_ENTRY_MARGIN_CYCLES)
-        window_lo, window_hi = earliest_ns - margin, latest_ns + margin
-        close = [run.qualify_ns for run in self.runs if window_lo <= run.qualify_ns <= window_hi]
-        if close:
-            raise model.ModelAmbiguity(f"{self._where(close[0])}: INT qualifies as an init without entries ends")
-        if self.force_poll:
-            self._init_done(earliest_ns)
-            return
-        entry_ns = earliest_ns + self.ns(model.RUN_ENTRY_CYCLES)
-        self.events.append(("init_done", earliest_ns))
-        self.first_pending = True
-        self.pending = None
-        self._set_state(entry_ns, pkg_structs.STATE_RUN)
-        self._clear_reread()
-        self.watchdog_ns = entry_ns + self.ns(cfg.watchdog_cycles)
-        earlier = [run for run in self.runs if run.qualify_ns < window_lo]
+        earlier = [run for run in self.runs if run.qualify_ns <= window_lo]
         if earlier:
             run = earlier[-1]
             low = run.level_low_ns
@@ -644,7 +618,19 @@ class SensorTimeline:
                 raise model.ModelAmbiguity(f"{self._where(low)}: INT level falls as RUN starts")
             if low is None or low > window_hi:
                 self.pending = dict(stamp=run.stamp, rise_ns=run.rise_ns, overrun=False, polled=False, since_ns=entry_ns)
-        self.qualify_index = bisect.bisect_right([run.qualify_ns for run in self.runs], window_hi)
+        # Pulses close to the entry give the same pending read as the level: taken as pulses.
+        self.qualify_index = bisect.bisect_right([run.qualify_ns for run in self.runs], window_lo)
+
+    def _init_without_entries(self, earliest_ns, latest_ns):
+        """A table without enabled entries is done as INIT starts (section 6): RUN, or POLL under
+        MODE, somewhere between earliest_ns and latest_ns (the restart's window), with a read
+        pending at once if the qualified level is high then."""
+        margin = self.ns(model.RUN_ENTRY_MARGIN_CYCLES)
+        window_lo, window_hi = earliest_ns - margin, latest_ns + margin
+        close = [run.qualify_ns for run in self.runs if window_lo <= run.qualify_ns <= window_hi]
+        if close:
+            raise model.ModelAmbiguity(f"{self._where(close[0])}: INT qualifies as an init without entries ends")
+        self._init_done(earliest_ns, window_ns=(window_lo, window_hi))
 
     def _data_transaction(self, transaction, cut):
         start = transaction["start_ns"]

@@ -191,21 +191,22 @@ class SchedulerModel:
         self.block_after_ack = False
         self.owner = None  # granted transfer awaiting its response: (sensor, class, meta)
 
-    def pick(self, valid: list[bool], reqs: list[dict]) -> int | None:
-        for cls in (DATA, MAINT):
+    def pick(self, valid: list[bool], reqs: list[dict], order=(DATA, MAINT)) -> int | None:
+        """Round-robin inside each class, the classes in the given order (section 9)."""
+        for cls in order:
             for step in range(1, self.sensors + 1):
                 sensor = (self.last[cls] + step) % self.sensors
                 if valid[sensor] and reqs[sensor]["cls"] == cls:
                     return sensor
         return None
 
-    def expected(self, valid, reqs, ready: bool, apply_req: bool) -> tuple[int | None, bool]:
+    def expected(self, valid, reqs, ready: bool, apply_req: bool, order=(DATA, MAINT)) -> tuple[int | None, bool]:
         """(sensor granted or None, apply_ack) for the current cycle."""
         handing = self.handing is not None
         ack = apply_req and ready and not handing
         if not ready or handing or apply_req or self.block_after_ack:
             return None, ack
-        return self.pick(valid, reqs), ack
+        return self.pick(valid, reqs, order), ack
 
 
 class SchedulerBench:

@@ -127,22 +127,10 @@ class AgedSchedulerModel(SchedulerModel):
         super().reset()
         self.maint_wait = 0
 
-    def pick_in_order(self, valid, reqs, order) -> int | None:
-        for cls in order:
-            for step in range(1, self.sensors + 1):
-                sensor = (self.last[cls] + step) % self.sensors
-                if valid[sensor] and reqs[sensor]["cls"] == cls:
-                    return sensor
-        return None
-
     def expected(self, valid, reqs, ready: bool, apply_req: bool) -> tuple[int | None, bool]:
-        handing = self.handing is not None
-        ack = apply_req and ready and not handing
         maint_waiting = any(valid[s] and reqs[s]["cls"] == MAINT for s in range(self.sensors))
         aged = maint_waiting and self.maint_wait >= MAINT_AGE_CYCLES
-        sensor = None
-        if ready and not handing and not apply_req and not self.block_after_ack:
-            sensor = self.pick_in_order(valid, reqs, (MAINT, DATA) if aged else (DATA, MAINT))
+        sensor, ack = super().expected(valid, reqs, ready, apply_req, (MAINT, DATA) if aged else (DATA, MAINT))
         maint_granted = sensor is not None and reqs[sensor]["cls"] == MAINT
         self.maint_wait = self.maint_wait + 1 if maint_waiting and not maint_granted else 0
         return sensor, ack
