@@ -32,8 +32,8 @@ package ivory_accel_i2c_pkg;
       stretch_limit: 50000
   };
 
-  // Legal ranges, at 50 MHz, with margin for the line transitions (doc/accel_i2c.rst, section
-  // 4.6): t_LOW 1.3 us (65 cycles) with 300 ns (15 cycles) for the master's own SCL fall;
+  // Legal ranges, at 50 MHz, with margin for the line transitions (specification, section 4.6):
+  // t_LOW 1.3 us (65 cycles) with 300 ns (15 cycles) for the master's own SCL fall;
   // t_HD;STA and t_HIGH 0.6 us with a 300 ns transition; t_VD;DAT 0.9 us with the data change
   // Q + 2 cycles after the SCL fall and a 300 ns transition; a period of at least 2.5 us
   // (400 kHz). The defaults, L 80 and Hc 45, sit at the ends of the first two ranges and keep
@@ -52,7 +52,7 @@ package ivory_accel_i2c_pkg;
   localparam int unsigned MaxAckBytes = 2 + MaxBurstBytes;  // bytes the master sends at most
   localparam int unsigned BusClearClocks = 9;  // SCL clocks of a bus clear at most
   localparam int unsigned PollPeriodDefaultI2c = 62500;  // 800 Hz at 50 MHz
-  // Stuck-INT window after a completed read (doc/accel_i2c.rst, section 8). The response comes
+  // Stuck-INT window after a completed read (specification, section 8). The response comes
   // at the edge at which the master releases SDA for the STOP, and a target clears data-ready
   // only once it sees the STOP on the wire. The window's last cycle shows INT through its
   // synchronizer (SyncStages, 2 cycles) as the pin was 50 cycles after that edge: the two
@@ -195,7 +195,7 @@ package ivory_accel_i2c_pkg;
 
   // Reset ENABLE, bit s for slot s: slots 0 and 1 only. Slots 2..7 reset to the addresses of
   // slots 0 and 1 and start disabled, so they reach no part before software sets their
-  // DEVICE_ADDR and enables them (doc/accel_i2c.rst, section 6).
+  // DEVICE_ADDR and enables them (specification, section 6).
   function automatic logic [MaxSensors-1:0] default_enable_i2c();
     logic [MaxSensors-1:0] value;
     for (int slot = 0; slot < MaxSensors; slot++) begin
@@ -219,8 +219,8 @@ package ivory_accel_i2c_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // CONFIG register fields of the I2C block (doc/accel_i2c.rst, section 6): [23:16], SCLK_DIV in
-  // the SPI block, is zero.
+  // CONFIG register fields of the I2C block (specification, section 6): [23:16], SCLK_DIV in the
+  // SPI block, is zero.
   localparam int unsigned ConfigNumSensorsLsbI2c = 0;
   localparam int unsigned ConfigNumSensorsWI2c = 4;
   localparam int unsigned ConfigFifoDepthLsbI2c = 8;

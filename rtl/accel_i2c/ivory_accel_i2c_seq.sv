@@ -1,4 +1,4 @@
-// I2C accelerometer sequencer top level (doc/accel_i2c.rst): flat ports, the reset
+// I2C accelerometer sequencer top level (the I2C sequencer's specification): flat ports, the reset
 // synchronizer, the SPI sequencer's units (section 11) around the I2C bit engine. Its own
 // logic: the adapter between the scheduler and the engine (device address in, response error
 // held for the done cycle, no frame after an error) and the AXI4-Lite port packing.
@@ -51,7 +51,7 @@ module ivory_accel_i2c_seq
 );
 
   localparam int unsigned NumSensors = CFG.num_sensors;
-  // The reused units take the SPI configuration struct (doc/accel_i2c.rst, section 11).
+  // The reused units take the SPI configuration struct (specification, section 11).
   localparam accel_cfg_t SeqCfg = seq_cfg(CFG);
 
   // The configuration is fixed at elaboration; out-of-range values stop it here (section 3).
@@ -488,7 +488,7 @@ module ivory_accel_i2c_seq
       bresp_stall_q |-> s_axil_bvalid && s_axil_bresp == bresp_past_q)
   else $error("AXI4-Lite write response changed or withdrawn before bready");
 
-  // Reset releases both lines at once (doc/accel_i2c.rst, section 4.8); checked at the edge
+  // Reset releases both lines at once (specification, section 4.8); checked at the edge
   // after the pin was seen low, when the asynchronous reset has certainly reached the flops.
   lines_released_in_reset_a :
   assert property (@(posedge clk_i) !rst_ni |=> !i2c_scl_oe_o && !i2c_sda_oe_o)

@@ -1,7 +1,7 @@
 // I2C bit engine: runs one request at a time as a single Fast-mode master with 7-bit addressing
 // (register write, or register pointer write then repeated START and burst read with master
 // ACK and final NACK), open-drain SCL and SDA, clock stretching with a time-out, bus clear and
-// the bus-free time; one response per request. Timing: doc/accel_i2c.rst, section 4.
+// the bus-free time; one response per request. Timing: the specification, section 4.
 module ivory_i2c_engine
   import ivory_accel_pkg::*;
   import ivory_accel_i2c_pkg::*;

@@ -1,7 +1,8 @@
 // AXI4-Lite register block of the accelerometer sequencers: shadow and active configuration
 // with apply and restart control, per-sensor status and counters, FIFO status and the
 // interrupt. Every output comes from a flop; a read answers one cycle after its address.
-// I2C_REGS adds the I2C block's registers (doc/accel_i2c.rst, section 6); off, the SPI map.
+// I2C_REGS adds the I2C block's registers (the I2C sequencer's specification, section 6); off,
+// the SPI map.
 module ivory_csr
   import ivory_accel_pkg::*;
 #(
@@ -759,7 +760,7 @@ module ivory_csr
   // -----------------------------------------------------------------------------------------
 
   if (I2C_REGS) begin : gen_i2c_regs
-    // The I2C map's additions (doc/accel_i2c.rst, section 6), the values of
+    // The I2C map's additions (the I2C sequencer's specification, section 6), the values of
     // ivory_accel_i2c_pkg. This unit does not import that package, so that the SPI block's
     // file lists stay as they are; formal_csr_i2c checks these copies against the package
     // and proves the decode against the map of the assertion section.
@@ -1017,8 +1018,8 @@ module ivory_csr
       12'h040,
       12'h044
   };
-  // Added by the I2C map (doc/accel_i2c.rst, section 6): BUS_STATUS, BUS_CLEAR_COUNT,
-  // BUS_STUCK_COUNT, I2C_TIMING, STRETCH_LIMIT.
+  // Added by the I2C map (the I2C sequencer's specification, section 6): BUS_STATUS,
+  // BUS_CLEAR_COUNT, BUS_STUCK_COUNT, I2C_TIMING, STRETCH_LIMIT.
   localparam logic [AxilAddrW-1:0] SpecI2cGlobalRegs[5] = '{
       12'h030,
       12'h034,

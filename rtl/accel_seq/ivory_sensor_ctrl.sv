@@ -1,8 +1,8 @@
 // Per-sensor controller of the ivory-accel sequencer: writes and reads back the init table
 // with retries, requests a six-byte sample read on each qualified data-ready (or poll
 // expiry), and handles the watchdog, a stuck INT line (after one re-read) and a failed init on
-// its own. With I2C set it also acts on the I2C engine's response error (doc/accel_i2c.rst,
-// sections 8 and 11).
+// its own. With I2C set it also acts on the I2C engine's response error (the I2C sequencer's
+// specification, sections 8 and 11).
 module ivory_sensor_ctrl
   import ivory_accel_pkg::*;
 #(
@@ -15,7 +15,8 @@ module ivory_sensor_ctrl
     // with fields err and rdata, ivory_accel_i2c_pkg::i2c_done_t).
     parameter type rdata_t = logic [MaxBurstBytes-1:0][7:0],
     // I2C behaviour: response errors, and event_t has a nack field. The error codes are the I2C
-    // engine's (doc/accel_i2c.rst, section 4.7); the I2C top passes its package's values.
+    // engine's (the I2C sequencer's specification, section 4.7); the I2C top passes its package's
+    // values.
     parameter bit I2C = 1'b0,
     parameter logic [1:0] ERR_NONE = 2'd0,
     parameter logic [1:0] ERR_ADDR_NACK = 2'd1,
@@ -200,8 +201,8 @@ module ivory_sensor_ctrl
 
   // The SPI and I2C builds differ only inside generate branches and in procedural branches
   // guarded by the parameter I2C, so the SPI build elaborates to the same logic as before the
-  // I2C generalisation (doc/accel_i2c.rst, section 11). Both branches share one label, so
-  // bus_error calls gen_response.done_error() in either build.
+  // I2C generalisation (the I2C sequencer's specification, section 11). Both branches share one
+  // label, so bus_error calls gen_response.done_error() in either build.
   if (I2C) begin : gen_response
     // The transfer that done_i ends failed on the bus (NACK or stuck bus). done_i comes only
     // to the owner of the transfer.
@@ -218,7 +219,7 @@ module ivory_sensor_ctrl
   end
   assign bus_error = I2C && gen_response.done_error();
   // A readback that differs under the entry's mask, or with I2C a write or readback that failed
-  // on the bus (doc/accel_i2c.rst, section 8).
+  // on the bus (the I2C sequencer's specification, section 8).
   assign attempt_failed = bus_error || (readback_q && !readback_match);
   assign watchdog_feed = (state_q == SensRun && qualify_i) || (state_q == SensPoll && data_done);
   // In RUN the watchdog measures the time between data-ready pulses. In POLL the reads are
@@ -628,11 +629,11 @@ module ivory_sensor_ctrl
   // each enabled table entry in order a one-byte MAINT write and then its one-byte readback;
   // a readback that differs under the entry's mask is a failed attempt and starts the table
   // again. With I2C set, a write or readback whose response carries an error is a failed attempt
-  // too, and a sample read with an error starts INIT again (doc/accel_i2c.rst, section 8).
-  // Counting starts afresh at a restart, while the sensor is disabled, at the stale event (the
-  // watchdog starts INIT again) and at a failed sample read. A transfer granted before such a
-  // start is not counted. The checks assume what the register block guarantees: the active init table
-  // changes only with a restart or while the sensor is disabled.
+  // too, and a sample read with an error starts INIT again (the I2C sequencer's specification,
+  // section 8). Counting starts afresh at a restart, while the sensor is disabled, at the stale
+  // event (the watchdog starts INIT again) and at a failed sample read. A transfer granted
+  // before such a start is not counted. The checks assume what the register block guarantees:
+  // the active init table changes only with a restart or while the sensor is disabled.
   localparam int unsigned PosW = $clog2(InitEntries + 1);
   localparam logic [2:0] FailLimit = 3'(InitRetries + 1);
 
