@@ -1,4 +1,4 @@
-"""Register model of ivory_csr in I2C mode, written from doc/accel_i2c.rst section 6 (and
+"""Register model of ivory_csr in I2C mode, written from the specification, section 6 (and
 sections 3, 5, 7 and 8 for the values it shows).
 
 The SPI register model (tests/accel_seq/csr_model.py) extended, not changed: the I2C ID,

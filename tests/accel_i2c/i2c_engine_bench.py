@@ -1,5 +1,5 @@
 """Bench of the I2C bit engine (tb_i2c_engine): bus, two ADXL345 targets, monitor, edge checker.
-Expected values come from doc/accel_i2c.rst (sections 4.1 to 4.8) and the bench's own register
+Expected values come from the specification (sections 4.1 to 4.8) and the bench's own register
 model: the bytes on the wire, the response fields, the lengths of section 4.4 and the edge-exact
 bit timing of sections 4.2, 4.3 and 4.5 on the engine's output enables.
 """

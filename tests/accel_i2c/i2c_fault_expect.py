@@ -1,4 +1,4 @@
-"""Expected behaviour of one I2C sensor through the errors of doc/accel_i2c.rst section 5.
+"""Expected behaviour of one I2C sensor through the errors of the specification, section 5.
 
 The SPI block's fault timeline (tests/accel_seq/fault_expect.py: init attempts, FAILED, the
 watchdog, stuck INT and POLL, restarts, resets) extended by what section 8 adds for I2C: a

@@ -23,7 +23,7 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 CLOCK_PHASE_PS = 1000
 
-# The engine's default timing (doc/accel_i2c.rst sections 3 and 4.2): L 80, Hc 45, Q = L / 4.
+# The engine's default timing (specification, sections 3 and 4.2): L 80, Hc 45, Q = L / 4.
 GOOD = {"low": 80, "high": 45, "quarter": 20}
 FRAME_KEYS = ("address", "read", "address_ack", "bytes")
 
@@ -371,7 +371,7 @@ async def t_low_measured_on_the_wire(dut):
         own_lows = [(release - pull) / 1000
                     for (pull, level_p), (release, level_r) in zip(own, own[1:])
                     if level_p == 1 and level_r == 0]
-        # Write: 19 + 9 clocks; read of two bytes: 29 + 18 (doc/accel_i2c.rst section 4.4).
+        # Write: 19 + 9 clocks; read of two bytes: 29 + 18 (specification, section 4.4).
         assert len(figures) == 28 + 47, f"L {low}: {len(figures)} t_LOW figures, 75 clocks sent"
         assert figures == wire_lows, f"L {low}: monitor {figures[:3]}..., wire {wire_lows[:3]}..."
         assert own_lows == [low * CLK_NS] * len(figures), f"L {low}: master's own lows {set(own_lows)}"

@@ -1,5 +1,5 @@
 """Unit tests of the I2C bit engine (tb_i2c_engine) with ADXL345 target models at 0x53 and 0x1D.
-Expected values: doc/accel_i2c.rst sections 4 and 5 and the bench's register model; the bus
+Expected values: the specification, sections 4 and 5, and the bench's register model; the bus
 monitor and the edge checker watch every transfer. This file builds the default configuration
 for the transfer tests; test_i2c_engine_faults.py and test_i2c_engine_timing.py run the rest.
 """

@@ -1,4 +1,4 @@
-"""Review tests of the I2C bit engine (tb_i2c_engine), written from doc/accel_i2c.rst:
+"""Review tests of the I2C bit engine (tb_i2c_engine), written from the specification:
 
 - the sampling point of section 4.2 (high-phase cycle S + 1: the pin as it was at the
   (S + 1)-th edge after the SCL release), pinned to one clock edge by a probe that holds SDA

@@ -1,5 +1,5 @@
 """The I2C error tests of test_i2c_top_faults.py on its second build (TIMING_CONFIG: the longest
-low phase and the shortest high phase of doc/accel_i2c.rst section 3, STRETCH_LIMIT 2000):
+low phase and the shortest high phase of the specification's section 3, STRETCH_LIMIT 2000):
 the bus, stretch, reset and data-NACK tests at both slots. A file of its own so that the two
 builds run on two workers.
 """

@@ -1,7 +1,7 @@
 """Unit tests of ivory_frame_builder: a finished DATA read into one 128-bit sample beat.
 
-The expected beat comes from a Python reference of the specification (doc/accel_seq.rst,
-section 7): TIME, SENSOR, FLAGS, SEQ and FORMAT from the frame metadata; each axis is
+The expected beat comes from a Python reference of the specification (section 7): TIME, SENSOR,
+FLAGS, SEQ and FORMAT from the frame metadata; each axis is
 {DATAx1, DATAx0[7:4]} as a 12-bit two's complement value sign-extended to 16 bits; the
 reserved bits are zero; SUSPECT is set when all six data bytes are 0xFF; the beat leaves
 with DROP clear (the FIFO adds it), one cycle after the frame (section 13: registered).

@@ -1,7 +1,7 @@
 """Unit tests of the data-ready path: ivory_timebase and ivory_int_qualifier.
 
-The expected values come from a cycle model of the specification (doc/accel_seq.rst, section
-5): the time base counts edges from the reset release, the stamp is the time base minus
+The expected values come from a cycle model of the specification (section 5): the time base
+counts edges from the reset release, the stamp is the time base minus
 SyncStages, the pin passes a two-stage synchronizer with reset value 0, a run of
 glitch_cycles consecutive high samples qualifies once with qualify_o in the following cycle,
 the timestamp is the stamp of the run's first high sample and the qualified level lasts

@@ -1,7 +1,7 @@
 """Unit tests of ivory_reset_sync: asynchronous assertion, release on the second rising clock
 edge after rst_ni rises, and the scan bypass in test mode.
 
-Expected behaviour from the specification (doc/accel_seq.rst): section 5 (the internal reset
+Expected behaviour from the specification: section 5 (the internal reset
 releases at the second rising edge of clk_i after rst_ni rises), section 13 and the
 architecture of the wrappers (asynchronous assert, synchronous release, test_mode_i bypasses
 the synchronizer so that the internal reset follows the pin).

@@ -1,8 +1,8 @@
 """Unit tests of ivory_scheduler: arbitration, hand-over to the bit engine, done and frame routing,
 and apply.
 
-The expected values come from a Python model of the specification (doc/accel_seq.rst,
-sections 9 and 13, and the engine handshake of section 4.4): a grant only when the engine is
+The expected values come from a Python model of the specification (sections 9 and 13, and the
+engine handshake of section 4.4): a grant only when the engine is
 ready, no request is being handed to it and no apply is due; DATA before MAINT; round-robin
 inside each class from after the last sensor granted in that class, sensor 0 first after
 reset; the request and the frame metadata are captured at the grant and handed to the engine

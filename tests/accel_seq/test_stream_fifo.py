@@ -1,7 +1,7 @@
 """Unit tests of ivory_stream_fifo: the sample FIFO with drop-newest and the AXI4-Stream port.
 
-The expected values come from a Python model of the specification (doc/accel_seq.rst,
-section 8): the FIFO holds up to fifo_depth beats counting the one on tdata; a beat pushed
+The expected values come from a Python model of the specification (section 8): the FIFO holds
+up to fifo_depth beats counting the one on tdata; a beat pushed
 while it holds fifo_depth beats is dropped, also when a beat leaves in the same cycle; the
 drop is reported with the beat's sensor and the next beat that enters carries DROP; older
 beats are never changed; tvalid does not wait for tready and tdata holds while stalled;

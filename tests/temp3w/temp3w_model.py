@@ -1,4 +1,4 @@
-"""Controller model of ivory_temp3w, written from the block specification (doc/temp3w.rst).
+"""Controller model of ivory_temp3w, written from the block specification.
 
 predict() walks the transfers the bus monitor saw, in order, through the specification's
 state machine (section 6: boot wait, init with read / write / EEPROM wait / verify, Start

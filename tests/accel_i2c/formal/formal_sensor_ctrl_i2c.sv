@@ -1,4 +1,4 @@
-// Formal top of one sensor controller in the I2C block's configuration (doc/accel_i2c.rst,
+// Formal top of one sensor controller in the I2C block's configuration (specification,
 // sections 8 and 11): as tests/accel_seq/formal/formal_sensor_ctrl.sv, with I2C set and every
 // done carrying a free response error, so NACKs and stuck-bus errors come at any done.
 module formal_sensor_ctrl_i2c

@@ -1,4 +1,4 @@
-// Test top of the register block in I2C mode (I2C_REGS, doc/accel_i2c.rst section 6), each
+// Test top of the register block in I2C mode (I2C_REGS, specification section 6), each
 // I2C configuration field a parameter (the package default unless set per build): the
 // AXI4-Lite request and response as flat s_axil_* ports, the struct array ports as flat
 // vectors (sensor 0 least significant), and the configuration figures the test models.
@@ -75,7 +75,7 @@ module tb_i2c_csr
     output logic [                   31:0] cfg_stretch_limit_o
 );
 
-  // The SPI configuration struct the reused units take (doc/accel_i2c.rst, section 11).
+  // The SPI configuration struct the reused units take (specification, section 11).
   localparam accel_cfg_t SeqCfg = seq_cfg(Cfg);
 
   // Read-only words of the I2C map (section 6): CONFIG without SCLK_DIV, and I2C_TIMING.

@@ -1,6 +1,6 @@
-// Formal top of the register block in the I2C map (I2C_REGS, doc/accel_i2c.rst section 6):
-// a free AXI4-Lite master and free status, event and bus inputs; the scheduler acknowledges
-// an apply only while it is requested.
+// Formal top of the register block in the I2C map (I2C_REGS, the I2C sequencer's specification,
+// section 6): a free AXI4-Lite master and free status, event and bus inputs; the scheduler
+// acknowledges an apply only while it is requested.
 module formal_csr_i2c
   import ivory_accel_pkg::*;
   import ivory_accel_i2c_pkg::*;

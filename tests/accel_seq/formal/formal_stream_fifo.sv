@@ -20,7 +20,7 @@ module formal_stream_fifo
       watchdog_cycles: AccelCfgDefault.watchdog_cycles,
       fifo_depth: FIFO_DEPTH
   };
-  // Flag bits above FIRST are zero in every beat (doc/accel_seq.rst, section 7).
+  // Flag bits above FIRST are zero in every beat (specification section 7).
   localparam int unsigned FlagsUsed = FlagFirst + 1;
 
   // The unit's outputs have no load here: its properties sit inside it.
