@@ -1,8 +1,9 @@
-"""Top-level bench of ivory_accel_i2c_seq (doc/accel_i2c.rst): clock, power-up and reset from a
-random initial state, one ADXL345 I2C target model per sensor slot on the shared open-drain
-bus, their INT lines with asynchronous arrival, the I2C bus monitor, the AXI4-Lite register
-master and the AXI4-Stream sink feeding the sequencer model's scoreboard (tests/accel_seq/
-model.py: the beat layout and the sensor bookkeeping are the SPI block's, section 9).
+"""Top-level bench of ivory_accel_i2c_seq (the I2C sequencer's specification): clock, power-up
+and reset from a random initial state, one ADXL345 I2C target model per sensor slot on the
+shared open-drain bus, their INT lines with asynchronous arrival, the I2C bus monitor, the
+AXI4-Lite register master and the AXI4-Stream sink feeding the sequencer model's scoreboard
+(tests/accel_seq/model.py: the beat layout and the sensor bookkeeping are the SPI block's,
+section 9).
 
 The build's configuration reaches the bench as plusargs (top_plusargs() makes them from the
 same dictionary the pytest function builds with), so expected figures never come from the
@@ -24,6 +25,7 @@ the cycle (i2c_bus.py), the line the specification's cycle counts assume.
 from __future__ import annotations
 
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -40,6 +42,12 @@ from i2c_target import ADDR_ALT_HIGH, ADDR_ALT_LOW, Adxl345I2cTarget
 from plant import RandomArrival
 from top_bench import RecordingIntLines, accepted_ns
 
+# The design of the I2C top and the wrapper that builds it at other parameters.
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
+WRAPPER = HERE / "wrappers" / "tb_accel_i2c_cfg.sv"
+
 CLK_NS = model.CLK_PERIOD_NS
 CLK_PS = CLK_NS * 1000
 # Section 10: the I2C data rate is 800 Hz, 62,500 cycles.
@@ -53,7 +61,8 @@ FIRST_EDGE_NS = CLK_NS // 2
 RESET_FALL_NS = 1
 TEST_MODE_NS = 2
 
-# Register map (doc/accel_seq.rst section 10 with doc/accel_i2c.rst section 6).
+# Register map (the SPI sequencer's specification, section 10, with the I2C sequencer's
+# specification, section 6).
 REG_ID = 0x000
 REG_CONFIG = 0x008
 REG_WATCHDOG = 0x00C
@@ -146,7 +155,7 @@ def config_from_plusargs():
 
 
 class Timing:
-    """Cycle figures of doc/accel_i2c.rst sections 4.2 to 4.5 for one configuration."""
+    """Cycle figures of the specification, sections 4.2 to 4.5, for one configuration."""
 
     def __init__(self, config):
         self.low = config["scl_low_cycles"]  # L
@@ -538,8 +547,8 @@ class I2cTopBench:
         return now_ns()
 
     async def apply(self, limit_cycles=APPLY_LIMIT_CYCLES):
-        """Write APPLY and wait until it reads 0 again (section 10 of doc/accel_seq.rst);
-        returns the time it was seen done."""
+        """Write APPLY and wait until it reads 0 again (the SPI sequencer's specification,
+        section 10); returns the time it was seen done."""
         await self.write_reg(REG_APPLY, 1)
         start = now_ns()
         while await self.read_reg(REG_APPLY) & 1:
@@ -653,8 +662,8 @@ class I2cTopBench:
                 )
             # A sample the part loaded at the STOP of a read of it (it came during the burst)
             # drops INT for less than a cycle: no edge sees the drop, the sample has no INT
-            # rise of its own and is the re-read's (doc/accel_seq.rst section 6). Every other
-            # sample starts a high run of its own.
+            # rise of its own and is the re-read's (the SPI sequencer's specification,
+            # section 6). Every other sample starts a high run of its own.
             seen_rises = {
                 model.to_ps(time_ns)
                 for time_ns, level in model.sampled_changes(self.int_lines.changes[sensor],

@@ -1,5 +1,5 @@
-"""Unit tests of the register block ivory_csr in I2C mode (doc/accel_i2c.rst section 6, with
-doc/accel_seq.rst section 10 for everything the I2C map keeps).
+"""Unit tests of the register block ivory_csr in I2C mode (the I2C sequencer's specification,
+section 6, with the SPI sequencer's specification, section 10, for everything the I2C map keeps).
 
 The SPI register-block bench (tests/accel_seq/test_csr.py) checks every AXI4-Lite handshake
 and every cycle against a register model; here it runs on the I2C register model
@@ -12,7 +12,6 @@ sensors with other timing figures.
 from __future__ import annotations
 
 import random
-import resource
 import shutil
 import subprocess
 import zlib
@@ -847,7 +846,7 @@ def build_parameters(cfg: I2cCsrConfig) -> dict:
     }
 
 
-def run_config(name: str, seed_name: str, testcase=None):
+def run_config(name: str, seed_name: str, testcase=None, address_space_limit: int | None = None):
     import simrun
 
     simrun.run(
@@ -861,6 +860,7 @@ def run_config(name: str, seed_name: str, testcase=None):
         parameters=None if name == "default" else build_parameters(CONFIGS[name]),
         plusargs=[f"+i2c_csr_config={name}"],
         testcase=testcase,
+        address_space_limit=address_space_limit,
     )
 
 
@@ -919,12 +919,6 @@ BUILD_MEMORY_LIMIT = 6 << 30
 
 def test_i2c_csr_one_sensor():
     """One sensor (section 3's lower end): the map, the holes of slots 1 .. 7 and DEVICE_ADDR."""
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = BUILD_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, BUILD_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        run_config("one", "i2c_csr_one_sensor", [
-            "reset_values_and_access_types", "slverr_whole_space", "device_addr_shadow_and_apply",
-            "nack_and_bus_events"])
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    run_config("one", "i2c_csr_one_sensor", [
+        "reset_values_and_access_types", "slverr_whole_space", "device_addr_shadow_and_apply",
+        "nack_and_bus_events"], address_space_limit=BUILD_MEMORY_LIMIT)

@@ -8,9 +8,7 @@ that follow the pad: three sensors at 800 Hz and seven at 400 Hz, the largest co
 from __future__ import annotations
 
 import random
-import resource
 from dataclasses import dataclass, field
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import Timer
@@ -21,6 +19,8 @@ from i2c_bus import now_ps
 from i2c_top_bench import (
     CLK_NS,
     CLK_PS,
+    FILE_LIST,
+    HERE,
     I2C_INIT_TABLE,
     REG_CONFIG,
     REG_ENABLE,
@@ -30,6 +30,7 @@ from i2c_top_bench import (
     SENS_SAMPLES,
     SENS_STATUS,
     STATUS_STATE_MASK,
+    WRAPPER,
     I2cTopBench,
     Timing,
     build_config,
@@ -41,11 +42,6 @@ from i2c_top_bench import (
 )
 from test_i2c_top_streaming import EIGHT_EXTRA_ADDRESSES, RESET_ENABLED_SLOTS, STATE_DISABLED
 from test_i2c_top_stuck_window import report, sensor_registers
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[1]
-FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
-WRAPPER = HERE / "wrappers" / "tb_accel_i2c_cfg.sv"
 
 # Section 10: P = 50,000,000 / ODR cycles; the watchdog is two sample periods.
 CLOCK_HZ = 50_000_000
@@ -688,24 +684,19 @@ SEVEN_SENSORS_400 = build_config(num_sensors=7, watchdog_cycles=WATCHDOG_PERIODS
 def _run(testcase, config, build):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run(
-            "tb_accel_i2c_cfg",
-            "test_i2c_top_bus_budget",
-            build,
-            f"i2c_top_bus_budget_{testcase}_n{config['num_sensors']}",
-            extra_sources=[WRAPPER],
-            parameters=wrapper_parameters(config),
-            plusargs=top_plusargs(config),
-            testcase=testcase,
-            file_list=FILE_LIST,
-            tests_dir=HERE,
-        )
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run(
+        "tb_accel_i2c_cfg",
+        "test_i2c_top_bus_budget",
+        build,
+        f"i2c_top_bus_budget_{testcase}_n{config['num_sensors']}",
+        extra_sources=[WRAPPER],
+        parameters=wrapper_parameters(config),
+        plusargs=top_plusargs(config),
+        testcase=testcase,
+        file_list=FILE_LIST,
+        tests_dir=HERE,
+        address_space_limit=PROCESS_MEMORY_LIMIT,
+    )
 
 
 def test_i2c_bus_budget_three_sensors_800hz():

@@ -1,4 +1,4 @@
-"""Top-level error tests of ivory_accel_i2c_seq (doc/accel_i2c.rst sections 4.5, 4.8, 5, 6 and 8).
+"""Top-level error tests of ivory_accel_i2c_seq (specification, sections 4.5, 4.8, 5, 6 and 8).
 
 Each error of section 5 is injected at one sensor (the faulty one, drawn from the seed) through
 its ADXL345 target model: a NACK on an init access (retries, FAILED after the fourth attempt),
@@ -14,9 +14,6 @@ fault timeline with section 8's response errors), built from the pins only.
 
 from __future__ import annotations
 
-import resource
-from pathlib import Path
-
 import cocotb
 import pytest
 from cocotb.triggers import ReadOnly, Timer
@@ -28,9 +25,12 @@ import pkg_structs
 from i2c_fault_expect import ERR_ADDR_NACK, ERR_BUS_STUCK, ERR_DATA_NACK, ERR_NONE, STATUS_NACK
 from i2c_top_bench import (
     CLK_NS,
+    FILE_LIST,
+    HERE,
     ODR_CYCLES,
     ODR_PERIOD_NS,
     OFF_EDGE_NS,
+    WRAPPER,
     I2cTopBench,
     build_config,
     now_ns,
@@ -39,11 +39,8 @@ from i2c_top_bench import (
 )
 from i2c_target import HOLD_NS
 
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[1]
-FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
-
-# Register map: doc/accel_seq.rst section 10 and doc/accel_i2c.rst section 6.
+# Register map: the SPI sequencer's specification, section 10, and the I2C sequencer's
+# specification, section 6.
 REG_APPLY = 0x010
 REG_REINIT = 0x014
 REG_IRQ_STATUS = 0x020
@@ -545,8 +542,8 @@ def streaming_state(status):
     """STATUS.STATE RUN or POLL. A read that ends just as the target's next sample comes (the
     part holds it until the STOP, then raises INT) leaves INT high through the stuck window:
     the sample is read again in RUN, and a second such window in a row gives POLL
-    (doc/accel_seq.rst section 6). check_registers compares the exact state with the
-    expectation; these checks only ask that the sensor streams."""
+    (the SPI sequencer's specification, section 6). check_registers compares the exact state
+    with the expectation; these checks only ask that the sensor streams."""
     return status & 0x7 in (pkg_structs.STATE_RUN, pkg_structs.STATE_POLL)
 
 
@@ -1378,38 +1375,28 @@ async def device_addr_change(dut):
 # -------------------------------------------------------------------------------------------------
 
 
-# Address-space cap for the build and the simulation (as the other top tests).
-PROCESS_MEMORY_LIMIT = 8 << 30
-
-
 # The second build: the longest low phase and the shortest high phase of section 3, and a
 # STRETCH_LIMIT of 40 us, through the wrapper top.
 TIMING_CONFIG = build_config(scl_low_cycles=115, scl_high_cycles=45, stretch_limit=2000)
-WRAPPER = HERE / "wrappers" / "tb_accel_i2c_cfg.sv"
 
 
 def _run(testcase, faulty, config=CONFIG):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        default = config is CONFIG
-        simrun.run(
-            toplevel="ivory_accel_i2c_seq" if default else "tb_accel_i2c_cfg",
-            test_module="test_i2c_top_faults",
-            build_name="i2c_top_faults" if default else "i2c_top_faults_timing",
-            seed_name=f"i2c_top_faults_{testcase}_sensor{faulty}" + ("" if default else "_timing"),
-            file_list=FILE_LIST,
-            tests_dir=HERE,
-            extra_sources=() if default else [WRAPPER],
-            parameters=None if default else wrapper_parameters(config),
-            plusargs=top_plusargs(config) + [f"+faulty_sensor={faulty}"],
-            testcase=testcase,
-        )
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    default = config is CONFIG
+    simrun.run(
+        toplevel="ivory_accel_i2c_seq" if default else "tb_accel_i2c_cfg",
+        test_module="test_i2c_top_faults",
+        build_name="i2c_top_faults" if default else "i2c_top_faults_timing",
+        seed_name=f"i2c_top_faults_{testcase}_sensor{faulty}" + ("" if default else "_timing"),
+        file_list=FILE_LIST,
+        tests_dir=HERE,
+        extra_sources=() if default else [WRAPPER],
+        parameters=None if default else wrapper_parameters(config),
+        plusargs=top_plusargs(config) + [f"+faulty_sensor={faulty}"],
+        testcase=testcase,
+        address_space_limit=simrun.TOP_LEVEL_ADDRESS_SPACE_LIMIT,
+    )
 
 
 # Every error injected at each of the two slots (target 0x53 and target 0x1D) in turn.

@@ -1,4 +1,4 @@
-"""Top-level test of t_LOW on the wire with a slow SCL fall (doc/accel_i2c.rst sections 3, 4.2
+"""Top-level test of t_LOW on the wire with a slow SCL fall (specification, sections 3, 4.2
 and 4.6): at the default configuration (L 80, Hc 45) the master's own SCL pull takes 300 ns
 (15 cycles, the Fast-mode maximum of t_f) to bring the line below the input threshold, and
 t_LOW on the wire is still at least the I2C-bus specification's Fast-mode 1.3 us in every
@@ -11,9 +11,6 @@ own output enable: the monitor's figure must be the wire's, 300 ns under the mas
 
 from __future__ import annotations
 
-import resource
-from pathlib import Path
-
 import cocotb
 
 from i2c_bus import now_ps
@@ -21,15 +18,13 @@ from i2c_monitor import FAST_MODE_NS
 from i2c_top_bench import (
     CLK_NS,
     CLK_PS,
+    FILE_LIST,
+    HERE,
     REG_I2C_TIMING,
     I2cTopBench,
     build_config,
     top_plusargs,
 )
-
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[1]
-FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
 
 # The master's SCL fall: 300 ns (I2C-bus specification, Fast-mode t_f maximum).
 SCL_FALL_PS = 300_000
@@ -187,19 +182,14 @@ DEFAULT_CONFIG = build_config()
 def test_i2c_t_low_slow_scl_fall():
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run(
-            "ivory_accel_i2c_seq",
-            "test_i2c_top_scl_fall",
-            "i2c_top_scl_fall",
-            "i2c_top_t_low_slow_scl_fall",
-            plusargs=top_plusargs(DEFAULT_CONFIG),
-            testcase="t_low_slow_scl_fall",
-            file_list=FILE_LIST,
-            tests_dir=HERE,
-        )
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run(
+        "ivory_accel_i2c_seq",
+        "test_i2c_top_scl_fall",
+        "i2c_top_scl_fall",
+        "i2c_top_t_low_slow_scl_fall",
+        plusargs=top_plusargs(DEFAULT_CONFIG),
+        testcase="t_low_slow_scl_fall",
+        file_list=FILE_LIST,
+        tests_dir=HERE,
+        address_space_limit=PROCESS_MEMORY_LIMIT,
+    )

@@ -4,13 +4,12 @@ every table entry and a sigrok-cli decode of the writes, steady streaming of two
 
 Every cocotb test runs the bench of i2c_top_bench.py (targets, bus monitor, AXI4-Lite master,
 AXI4-Stream sink) and compares the stream with the sequencer model (tests/accel_seq/model.py).
-Expected figures come from doc/accel_i2c.rst and the model, never from the design.
+Expected figures come from the specification and the model, never from the design.
 """
 
 from __future__ import annotations
 
 import random
-import resource
 from pathlib import Path
 
 import cocotb
@@ -20,6 +19,8 @@ import model
 from i2c_sigrok import decode_transfers, writes_of
 from i2c_top_bench import (
     CLK_NS,
+    FILE_LIST,
+    HERE,
     I2C_INIT_TABLE,
     ID_VALUE_I2C,
     INIT_ACCESSES,
@@ -35,6 +36,7 @@ from i2c_top_bench import (
     SENS_STATUS,
     STATE_RUN,
     STATUS_STATE_MASK,
+    WRAPPER,
     I2cTopBench,
     build_config,
     now_ns,
@@ -42,12 +44,7 @@ from i2c_top_bench import (
     wrapper_parameters,
 )
 
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[1]
-FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
-WRAPPER = HERE / "wrappers" / "tb_accel_i2c_cfg.sv"
-
-# Latency targets (doc/accel_i2c.rst section 10; the customer's figures).
+# Latency targets (specification, section 10; the customer's figures).
 LIMIT_ONE_SENSOR = 10_800
 LIMIT_TWO_SENSORS = 21_600
 STEADY_PERIODS = 64
@@ -61,7 +58,7 @@ EIGHT_WATCHDOG_CYCLES = 2 * EIGHT_PERIOD_CYCLES
 EIGHT_EXTRA_ADDRESSES = (0x18, 0x19, 0x2A, 0x2B, 0x3C, 0x4E)
 # Section 6: only slots 0 and 1 (the two ADXL345 addresses) are enabled at reset.
 RESET_ENABLED_SLOTS = 2
-STATE_DISABLED = 0  # STATUS.STATE encoding, doc/accel_seq.rst section 10
+STATE_DISABLED = 0  # STATUS.STATE encoding, the SPI sequencer's specification, section 10
 
 
 def sample_source(rng):
@@ -330,7 +327,7 @@ async def glitch_filter(dut):
 
 
 GLITCH_END_ROUNDS = 6
-STATUS_STUCK = 5  # SENSOR STATUS bit (doc/accel_seq.rst section 10)
+STATUS_STUCK = 5  # SENSOR STATUS bit (the SPI sequencer's specification, section 10)
 
 
 @cocotb.test(timeout_time=300_000 * CLK_NS, timeout_unit="ns")
@@ -491,26 +488,19 @@ N8_CONFIG = build_config(num_sensors=8, watchdog_cycles=EIGHT_WATCHDOG_CYCLES)
 def _run(testcase, config=DEFAULT_CONFIG, build="i2c_top_default", wrapper=False):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT
-    if hard != resource.RLIM_INFINITY:
-        limit = min(hard, limit)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run(
-            "tb_accel_i2c_cfg" if wrapper else "ivory_accel_i2c_seq",
-            "test_i2c_top_streaming",
-            build,
-            testcase,
-            extra_sources=[WRAPPER] if wrapper else (),
-            parameters=wrapper_parameters(config) if wrapper else None,
-            plusargs=top_plusargs(config),
-            testcase=testcase,
-            file_list=FILE_LIST,
-            tests_dir=HERE,
-        )
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run(
+        "tb_accel_i2c_cfg" if wrapper else "ivory_accel_i2c_seq",
+        "test_i2c_top_streaming",
+        build,
+        testcase,
+        extra_sources=[WRAPPER] if wrapper else (),
+        parameters=wrapper_parameters(config) if wrapper else None,
+        plusargs=top_plusargs(config),
+        testcase=testcase,
+        file_list=FILE_LIST,
+        tests_dir=HERE,
+        address_space_limit=PROCESS_MEMORY_LIMIT,
+    )
 
 
 def test_i2c_init_two_sensors():

@@ -1,6 +1,6 @@
-"""Top-level tests of the stuck-INT window after a read of ivory_accel_i2c_seq (doc/accel_i2c.rst
-section 8, with doc/accel_seq.rst section 6: stuck window, re-read, stuck), on the default
-configuration:
+"""Top-level tests of the stuck-INT window after a read of ivory_accel_i2c_seq (the I2C sequencer's
+specification, section 8, with the SPI sequencer's specification, section 6: stuck window,
+re-read, stuck), on the default configuration:
 
 - re-read: a target whose next sample lands during its own six-byte read holds its data
   registers and loads the sample at the STOP (ADXL345 data sheet, I2C section), so INT stays
@@ -20,8 +20,6 @@ model.py) and from the cycle counts of the sections named, never from the design
 from __future__ import annotations
 
 import random
-import resource
-from pathlib import Path
 
 import cocotb
 
@@ -30,6 +28,8 @@ from i2c_bus import FOLLOW_PAD_NS, now_ps
 from i2c_top_bench import (
     CLK_NS,
     CLK_PS,
+    FILE_LIST,
+    HERE,
     ODR_CYCLES,
     ODR_PERIOD_NS,
     SENS_SAMPLES,
@@ -44,15 +44,12 @@ from i2c_top_bench import (
     top_plusargs,
 )
 
-HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[1]
-FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
-
-# Register map (doc/accel_seq.rst section 10): STATUS [5] STUCK, IRQ_STATUS [2] STUCK.
+# Register map (the SPI sequencer's specification, section 10): STATUS [5] STUCK, IRQ_STATUS [2]
+# STUCK.
 REG_IRQ_STATUS = 0x020
 STATUS_STUCK = 5
 IRQ_STUCK = 2
-# doc/accel_i2c.rst section 8: the controller's done_i comes one cycle after the engine's
+# The specification, section 8: the controller's done_i comes one cycle after the engine's
 # response, and the window is the StuckWindowCycles cycles after the cycle of done_i.
 DONE_AFTER_RESPONSE_CYCLES = 1
 SAMPLE_BYTES = 6
@@ -379,22 +376,17 @@ DEFAULT_CONFIG = build_config()
 def _run(testcase):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run(
-            "ivory_accel_i2c_seq",
-            "test_i2c_top_stuck_window",
-            "i2c_top_stuck_window",
-            f"i2c_top_{testcase}",
-            plusargs=top_plusargs(DEFAULT_CONFIG),
-            testcase=testcase,
-            file_list=FILE_LIST,
-            tests_dir=HERE,
-        )
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run(
+        "ivory_accel_i2c_seq",
+        "test_i2c_top_stuck_window",
+        "i2c_top_stuck_window",
+        f"i2c_top_{testcase}",
+        plusargs=top_plusargs(DEFAULT_CONFIG),
+        testcase=testcase,
+        file_list=FILE_LIST,
+        tests_dir=HERE,
+        address_space_limit=PROCESS_MEMORY_LIMIT,
+    )
 
 
 def test_i2c_reread_during_burst():

@@ -6,7 +6,6 @@ sensor taken for stuck, every beat equal to the fault timeline (fault_expect.py)
 
 from __future__ import annotations
 
-import resource
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -522,24 +521,17 @@ async def bus_budget_3200(dut):
 # pytest entry points: each scenario builds the block with its own configuration
 # -------------------------------------------------------------------------------------------------
 
-PROCESS_MEMORY_LIMIT = 8 << 30
 WRAPPERS = Path(__file__).resolve().parent / "wrappers"
 
 
 def _run(testcase, scenario: Scenario, build):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run("tb_accel_seq_cfg", "test_top_bus_budget", build, testcase,
-                   extra_sources=(WRAPPERS / "tb_accel_seq_cfg.sv",),
-                   parameters={"NUM_SENSORS": NUM_SENSORS, "SCLK_DIV": scenario.sclk_div,
-                               "WATCHDOG_CYCLES": scenario.watchdog_cycles},
-                   testcase=testcase)
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run("tb_accel_seq_cfg", "test_top_bus_budget", build, testcase,
+               extra_sources=(WRAPPERS / "tb_accel_seq_cfg.sv",),
+               parameters={"NUM_SENSORS": NUM_SENSORS, "SCLK_DIV": scenario.sclk_div,
+                           "WATCHDOG_CYCLES": scenario.watchdog_cycles},
+               testcase=testcase, address_space_limit=simrun.TOP_LEVEL_ADDRESS_SPACE_LIMIT)
 
 
 def test_bus_budget_800():

@@ -17,7 +17,6 @@ Every beat is compared with the transaction model, the sensor under REINIT with 
 
 from __future__ import annotations
 
-import resource
 from pathlib import Path
 
 import cocotb
@@ -277,20 +276,14 @@ async def latency_maint_eight(dut):
 # -------------------------------------------------------------------------------------------------
 
 WRAPPERS = Path(__file__).resolve().parent / "wrappers"
-PROCESS_MEMORY_LIMIT = 8 << 30
 
 
 def _run(testcase, toplevel="ivory_accel_seq", build="maint_default", extra=(), parameters=None):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run(toplevel, "test_top_latency_maint", build, testcase, extra_sources=extra,
-                   parameters=parameters, testcase=testcase)
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run(toplevel, "test_top_latency_maint", build, testcase, extra_sources=extra,
+               parameters=parameters, testcase=testcase,
+               address_space_limit=simrun.TOP_LEVEL_ADDRESS_SPACE_LIMIT)
 
 
 def test_latency_maint():

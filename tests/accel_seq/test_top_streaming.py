@@ -10,7 +10,6 @@ sensors, and run one cocotb test per seed name.
 from __future__ import annotations
 
 import random
-import resource
 from pathlib import Path
 
 import cocotb
@@ -787,31 +786,21 @@ def test_model_round_robin():
 # -------------------------------------------------------------------------------------------------
 
 WRAPPERS = Path(__file__).resolve().parent / "wrappers"
-# Address-space cap for the build and the simulation: a Verilator run that grows without
-# bound fails with an allocation error instead of exhausting the machine's memory.
-PROCESS_MEMORY_LIMIT = 8 << 30
 
 
 def _run(testcase, toplevel="ivory_accel_seq", build="top_default", extra=(), parameters=None):
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT
-    if hard != resource.RLIM_INFINITY:
-        limit = min(hard, limit)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run(
-            toplevel,
-            "test_top_streaming",
-            build,
-            testcase,
-            extra_sources=extra,
-            parameters=parameters,
-            testcase=testcase,
-        )
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run(
+        toplevel,
+        "test_top_streaming",
+        build,
+        testcase,
+        extra_sources=extra,
+        parameters=parameters,
+        testcase=testcase,
+        address_space_limit=simrun.TOP_LEVEL_ADDRESS_SPACE_LIMIT,
+    )
 
 
 def test_init_sequence():

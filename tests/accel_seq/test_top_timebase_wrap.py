@@ -17,7 +17,6 @@ beat's timestamp, modulo 2^32) must equal the cycles counted from the INT pin ri
 from __future__ import annotations
 
 import random
-import resource
 from pathlib import Path
 
 import cocotb
@@ -205,17 +204,11 @@ def test_model_timebase_deposit():
 # -------------------------------------------------------------------------------------------------
 
 WRAPPERS = Path(__file__).resolve().parent / "wrappers"
-PROCESS_MEMORY_LIMIT = 8 << 30
 
 
 def test_timebase_wrap():
     import simrun
 
-    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
-    limit = PROCESS_MEMORY_LIMIT if hard == resource.RLIM_INFINITY else min(hard, PROCESS_MEMORY_LIMIT)
-    resource.setrlimit(resource.RLIMIT_AS, (limit, hard))
-    try:
-        simrun.run("tb_accel_seq_pause", "test_top_timebase_wrap", "wrap_top", "timebase_wrap",
-                   extra_sources=(WRAPPERS / "tb_accel_seq_pause.sv",), testcase="timebase_wrap")
-    finally:
-        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+    simrun.run("tb_accel_seq_pause", "test_top_timebase_wrap", "wrap_top", "timebase_wrap",
+               extra_sources=(WRAPPERS / "tb_accel_seq_pause.sv",), testcase="timebase_wrap",
+               address_space_limit=simrun.TOP_LEVEL_ADDRESS_SPACE_LIMIT)

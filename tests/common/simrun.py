@@ -8,9 +8,14 @@ Verilator's and Python's random.
 Two environment variables let a caller run the unchanged tests against another copy of the
 design: IVORY_RTL_DIR names a folder that stands in for rtl/ (every design source under
 rtl/ is read from there instead), and IVORY_SIM_BUILD_ROOT moves the build folders.
-IVORY_COVERAGE=1 builds with Verilator's line, branch and user (cover property) coverage,
+IVORY_COVERAGE=1 builds with Verilator's line (every branch arm a point) and user coverage,
 adds the cover checkers of tests/accel_seq/cover/ whose bound module is in the build, and
 makes each run write <seed name>.coverage.dat next to its results file.
+
+Where ccache is installed, Verilator's C++ compiles go through it (OBJCACHE=ccache, the cache
+in build/ccache unless CCACHE_DIR names another): every build compiles the same runtime
+library, and several test files build the same design. A caller's own OBJCACHE, empty
+included, is left as it is.
 """
 
 from __future__ import annotations
@@ -18,10 +23,12 @@ from __future__ import annotations
 import fcntl
 import os
 import re
+import resource
 import shutil
 import sys
 import zlib
-from collections.abc import Iterable, Mapping
+from collections.abc import Iterable, Iterator, Mapping
+from contextlib import contextmanager
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -31,8 +38,12 @@ REPO_ROOT = Path(__file__).resolve().parents[2]
 RTL_ROOT = REPO_ROOT / "rtl"
 FILE_LIST = RTL_ROOT / "accel_seq" / "accel_seq.f"
 SIM_BUILD_ROOT = REPO_ROOT / "build" / "sim"
+OBJECT_CACHE_DIR = REPO_ROOT / "build" / "ccache"
 TESTS_DIR = REPO_ROOT / "tests" / "accel_seq"
 TIMESCALE = ("1ns", "1ps")
+# Address-space cap of the top-level tests' builds and simulations (run()'s
+# address_space_limit).
+TOP_LEVEL_ADDRESS_SPACE_LIMIT = 8 << 30
 
 # Assertions on, every variable and every X assignment random (the run seeds them):
 # the design must not depend on power-up values.
@@ -166,6 +177,34 @@ def bound_checkers(design: Iterable[Path]) -> list[Path]:
     return checkers
 
 
+def _use_object_cache() -> None:
+    """Send the model's C++ compiles through ccache, when it is on PATH and the caller has not
+    chosen. The cache keys on the compiler, its flags and every byte of the preprocessed
+    source, so a hit gives the object file the compiler would have written."""
+    if "OBJCACHE" in os.environ or shutil.which("ccache") is None:
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(OBJECT_CACHE_DIR))
+
+
+@contextmanager
+def _address_space_limit(limit: int | None) -> Iterator[None]:
+    """Cap this process's address space (RLIMIT_AS) at `limit` bytes, or at the hard limit where
+    that is lower, and restore the soft limit afterwards; None leaves it as it is. Verilator and
+    the simulation inherit the cap, so a run that grows without bound fails with an allocation
+    error instead of exhausting the machine's memory."""
+    if limit is None:
+        yield
+        return
+    soft, hard = resource.getrlimit(resource.RLIMIT_AS)
+    capped = limit if hard == resource.RLIM_INFINITY else min(hard, limit)
+    resource.setrlimit(resource.RLIMIT_AS, (capped, hard))
+    try:
+        yield
+    finally:
+        resource.setrlimit(resource.RLIMIT_AS, (soft, hard))
+
+
 def _check_compiler_flags() -> None:
     for variable in COMPILER_FLAG_VARIABLES:
         if "-march=native" in os.environ.get(variable, ""):
@@ -208,8 +247,12 @@ def run(
     sources: Iterable[str | os.PathLike] | None = None,
     file_list: str | os.PathLike = FILE_LIST,
     tests_dir: str | os.PathLike = TESTS_DIR,
+    address_space_limit: int | None = None,
 ) -> Path:
     """Build `toplevel` in build/sim/<build_name> and run the cocotb tests of `test_module`.
+
+    `address_space_limit` (bytes) caps the address space of the build and the simulation
+    (_address_space_limit()); None, the default, sets no cap.
 
     Raises AssertionError when the simulation fails, when any cocotb test fails, errors or
     is skipped, or when no test ran. Returns the results file.
@@ -219,6 +262,7 @@ def run(
     if shutil.which("verilator") is None:
         raise RuntimeError("verilator is not on PATH")
     _check_compiler_flags()
+    _use_object_cache()
 
     if sources is None:
         design = [_relocate(source) for source in read_file_list(_resolve(file_list))]
@@ -244,7 +288,7 @@ def run(
 
     # One build folder serves one run at a time; a second user of the same name fails
     # instead of overwriting the model under a running simulation.
-    with open(build_dir / ".simrun.lock", "w") as lock:
+    with open(build_dir / ".simrun.lock", "w") as lock, _address_space_limit(address_space_limit):
         try:
             fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
         except BlockingIOError as error:
