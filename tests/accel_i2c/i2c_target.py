@@ -234,10 +234,12 @@ class Adxl345I2cTarget:
 
     def close_record(self):
         """The bench's word that the master gave the transfer up (reset, a stuck bus): the
-        next START opens a new record and restarts the clock count. The bus state is kept."""
+        next START opens a new record and restarts the clock count. The bus state is kept;
+        the hold through a repeated START ends with the transfer it was for."""
         if self.current is not None:
             self.current["abandoned"] = True
         self.current = None
+        self._end_restart_hold()
 
     def driving_sda_low(self) -> bool:
         return self.bus.sda.pulled_by(self.name)
@@ -361,6 +363,11 @@ class Adxl345I2cTarget:
         if repeated and self.hold_through_restart and was_addressed:
             self.holding_through_restart = True
             return
+        self._end_restart_hold()
+
+    def _end_restart_hold(self):
+        """The hold through a repeated START is over; a sample held meanwhile loads now unless
+        the target is still addressed (then at the STOP or START that ends the transfer)."""
         self.holding_through_restart = False
         if self._deferred_sample is not None and not self.addressed:
             values = self._deferred_sample
