@@ -1,5 +1,6 @@
 # ivory-accel: lint, simulation and elaboration checks, and the layout flow.
-# make all (lint elab test) is what CI runs; make pnr runs the OpenROAD flow on ihp-sg13g2.
+# make ci (what .ci/run runs) is lint, elab, test, coverage, formal and mutants; make all is lint,
+# elab and test; make pnr runs the OpenROAD flow on ihp-sg13g2.
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -32,12 +33,24 @@ PNR_DIR     := $(abspath $(BUILD)/pnr)
 PNR_TARGET  ?= finish
 VERIBLE_LINT_RULES := $(wildcard .rules.verible_lint)
 
+# pytest's simulator builds, sby and eqy run job pools of their own; started with $(OWN_JOBS)
+# they keep them under make -j (make ci) instead of joining make's job server (sby would take
+# its slots, cocotb's make -j4 resets it with a warning).
+OWN_JOBS := MAKEFLAGS=
+
 # $(call need,TOOL): stop with a clear message when TOOL is not on PATH.
 need = command -v $(1) >/dev/null 2>&1 || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-verible test elab pnr clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-verible test elab pnr clean
 
 all: lint elab test
+
+# Lint and elaboration first, so that a slip stops the run within a minute; then the four long
+# targets two at a time, test beside coverage and formal and mutants as a slot frees, so that
+# one target's last long tests share the cores with the next one instead of leaving them idle.
+# -Otarget prints each target's output whole when it ends; -o coverage-lint: lint ran it.
+ci: lint elab
+	$(MAKE) -j2 -Otarget -o coverage-lint test coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format lint-verible lint-i2c lint-i2c-tb lint-i2c-top-tb \
   lint-temp3w lint-temp3w-tb coverage-lint
@@ -90,7 +103,7 @@ lint-verible:
 # after the run so a CI log carries them.
 test:
 	rm -f $(BUILD)/sim/*/*.latency.txt
-	$(PYTHON) -m pytest $(if $(TEST),-k '$(TEST)')
+	$(OWN_JOBS) $(PYTHON) -m pytest $(if $(TEST),-k '$(TEST)')
 	@cat $(BUILD)/sim/*/*.latency.txt 2>/dev/null || true
 
 # Yosys reads the design as synthesis does and fails on a latch, a combinational loop,
@@ -187,7 +200,7 @@ FORMAL_JOBS ?= $(NPROC)
 .PHONY: formal
 formal:
 	@$(call need,sby)
-	$(PYTHON) tests/accel_seq/formal/run_formal.py --jobs $(FORMAL_JOBS) --build $(BUILD)/formal \
+	$(OWN_JOBS) $(PYTHON) tests/accel_seq/formal/run_formal.py --jobs $(FORMAL_JOBS) --build $(BUILD)/formal \
 	  $(FORMAL_SBY)
 
 # ---------------------------------------------------------------------------------------------
@@ -259,7 +272,7 @@ coverage-lint:
 coverage: coverage-lint
 	@$(call need,verilator_coverage)
 	rm -rf $(COV_ROOT)
-	IVORY_COVERAGE=1 IVORY_SIM_BUILD_ROOT=$(COV_ROOT) $(PYTHON) -m pytest tests/accel_seq $(COV_PYTEST_ARGS)
+	$(OWN_JOBS) IVORY_COVERAGE=1 IVORY_SIM_BUILD_ROOT=$(COV_ROOT) $(PYTHON) -m pytest tests/accel_seq $(COV_PYTEST_ARGS)
 	$(PYTHON) tests/accel_seq/cover/coverage_report.py $(COV_ROOT)
 
 # Mutation testing: every planted fault of tests/accel_seq/mutants/mutants.tsv, applied to a
@@ -269,7 +282,7 @@ MUTANT_JOBS ?= $(NPROC)
 .PHONY: mutants
 mutants:
 	@$(call need,verilator)
-	TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
+	$(OWN_JOBS) TMPDIR=/tmp $(PYTHON) tests/accel_seq/mutants/run_mutants.py --jobs $(MUTANT_JOBS)
 
 # I2C accelerometer sequencer (rtl/accel_i2c/): lint and elaboration of its file list, for the
 # block's top and for the bit engine on its own (the engine's unit tests build it alone).
