@@ -14,14 +14,14 @@ ivory-accel: I2C accelerometer sequencer
 1. Overview
 ===========
 
-The SPI sequencer ``ivory_accel_seq`` (doc/accel_seq.rst) on one I2C bus. Up to eight
-ADXL345-class sensors share SCL and SDA; each has its own INT (data-ready) line and a
-7-bit device address held per sensor slot. After reset the block writes each enabled
-sensor's init table (slots 0 and 1 start enabled, section 6) and reads every value back,
-then reads six bytes from DATAX0 (0x32) in one auto-incrementing burst on every qualified
-data-ready, and streams one time-stamped 128-bit AXI4-Stream beat per sample,
-bit-identical to the SPI sequencer's. An AXI4-Lite slave holds shadow copies of the
-configuration, applied only between transfers, and reports status, counters and an
+The SPI sequencer ``ivory_accel_seq`` (specification "ivory-accel: 3-wire SPI accelerometer
+sequencer") on one I2C bus. Up to eight ADXL345-class sensors share SCL and SDA; each has
+its own INT (data-ready) line and a 7-bit device address held per sensor slot. After reset
+the block writes each enabled sensor's init table (slots 0 and 1 start enabled, section 6)
+and reads every value back, then reads six bytes from DATAX0 (0x32) in one auto-incrementing
+burst on every qualified data-ready, and streams one time-stamped 128-bit AXI4-Stream beat
+per sample, bit-identical to the SPI sequencer's. An AXI4-Lite slave holds shadow copies of
+the configuration, applied only between transfers, and reports status, counters and an
 interrupt.
 
 The units are the SPI sequencer's, generalised where I2C needs more (section 11). New
@@ -45,8 +45,8 @@ aligns their streams downstream.
 2. Ports
 ========
 
-The SPI sequencer's ports (doc/accel_seq.rst, section 2) with the four SPI pins replaced
-by the four I2C pins:
+The SPI sequencer's ports (the SPI sequencer's specification, section 2) with the four SPI
+pins replaced by the four I2C pins:
 
 ============================  ======  ==========  ==============================================
 port                          dir     width       meaning
@@ -315,37 +315,82 @@ asynchronous edge in the worst case. The figures are computed from the cycle cou
 bus monitor of the engine tests measures every one of them on the pins (``make test
 TEST=i2c_engine``, lines that follow the pad and 300 ns rise times).
 
-==============  ===========  ===================  ========  ==========================================
-figure          limit        cycles               default   worst case (ns)
-                                                  (ns)
-==============  ===========  ===================  ========  ==========================================
-f_SCL           <= 400 kHz   P = L + Hc + 2       127       393.7 kHz at L + Hc = 125; stretching and
-                             = 127                cycles    rise time only lower it
-t_LOW           >= 1.3 us    L = 80               1,600     1,300 at L = 80 with a 300 ns SCL fall of
-                                                            the master's own pull-down
-t_HIGH          >= 0.6 us    Hc + 2 = 47          940       920 at Hc = 45: Hc + 1 cycles after SCL
-                                                            crossed the input threshold
-t_HD;STA        >= 0.6 us    Hc = 45              900       600 at Hc = 45 with a 300 ns SDA fall
-                                                            (START, Sr)
-t_SU;STA        >= 0.6 us    Hc + 2 = 47          940       920 at Hc = 45, as t_HIGH (Sr and the bus
-                                                            clear's START)
-t_SU;DAT        >= 100 ns    L - Q - 2 = 58       1,160     560 at L = 80: a 300 ns SCL fall delays
-                                                            the change, a 300 ns SDA rise follows it
-t_HD;DAT,       <= 0.9 us    Q + 2 = 22           440       900 at L = 115 (Q = 28): Q + 2 cycles
-t_VD;DAT                                                    after SCL crossed the input threshold and
-                                                            a 300 ns SDA transition
-transmitter     >= 300 ns    Q + 1 = 21 after     420       420 at L = 80, after the SCL pin crossed
-hold                         SCL seen low                   the input threshold, for any fall time
-t_SU;STO        >= 0.6 us    Hc + 2 = 47          940       920 at Hc = 45, as t_HIGH
-t_BUF           >= 1.3 us    L + 3 = 83           1,660     1,640 at L = 80: L + 2 cycles after the
-                                                            STOP's SDA crossed the input threshold
-t_r, t_f        <= 300 ns    --                   --        bus property (pull-up, load); the engine
-                                                            tolerates any rise time
-sample point    --           high cycle S + 1     --        SDA as it was 23 cycles after SCL was
-                             = 23                           released: mid-way through its 47
-target hold     <= 0.9 us    --                   --        a target's bit is sampled L + 23 = 103
-                                                            cycles (2,060 ns) after SCL fell
-==============  ===========  ===================  ========  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 11 19 8 42
+
+   * - figure
+     - limit
+     - cycles
+     - default (ns)
+     - worst case (ns)
+   * - f_SCL
+     - <= 400 kHz
+     - P = L + Hc + 2 = 127
+     - 127 cycles
+     - 393.7 kHz at L + Hc = 125; stretching and rise time only lower it
+   * - t_LOW
+     - >= 1.3 us
+     - L = 80
+     - 1,600
+     - 1,300 at L = 80 with a 300 ns SCL fall of the master's own pull-down
+   * - t_HIGH
+     - >= 0.6 us
+     - Hc + 2 = 47
+     - 940
+     - 920 at Hc = 45: Hc + 1 cycles after SCL crossed the input threshold
+   * - t_HD;STA
+     - >= 0.6 us
+     - Hc = 45
+     - 900
+     - 600 at Hc = 45 with a 300 ns SDA fall (START, Sr)
+   * - t_SU;STA
+     - >= 0.6 us
+     - Hc + 2 = 47
+     - 940
+     - 920 at Hc = 45, as t_HIGH (Sr and the bus clear's START)
+   * - t_SU;DAT
+     - >= 100 ns
+     - L - Q - 2 = 58
+     - 1,160
+     - 560 at L = 80: a 300 ns SCL fall delays the change, a 300 ns SDA rise follows it
+   * - t_HD;DAT, t_VD;DAT
+     - <= 0.9 us
+     - Q + 2 = 22
+     - 440
+     - 900 at L = 115 (Q = 28): Q + 2 cycles after SCL crossed the input threshold and a
+       300 ns SDA transition
+   * - transmitter hold
+     - >= 300 ns
+     - Q + 1 = 21 after SCL seen low
+     - 420
+     - 420 at L = 80, after the SCL pin crossed the input threshold, for any fall time
+   * - t_SU;STO
+     - >= 0.6 us
+     - Hc + 2 = 47
+     - 940
+     - 920 at Hc = 45, as t_HIGH
+   * - t_BUF
+     - >= 1.3 us
+     - L + 3 = 83
+     - 1,660
+     - 1,640 at L = 80: L + 2 cycles after the STOP's SDA crossed the input threshold
+   * - t_r, t_f
+     - <= 300 ns
+     - --
+     - --
+     - bus property (pull-up, load); the engine tolerates any rise time
+   * - sample point
+     - --
+     - high cycle S + 1 = 23
+     - --
+     - SDA as it was 23 cycles after SCL was released: mid-way through its 47-cycle high
+       phase (Hc + 2)
+   * - target hold
+     - <= 0.9 us
+     - --
+     - --
+     - a target's bit is sampled L + 23 = 103 cycles (2,060 ns) after SCL fell
 
 What the worst case counts:
 
@@ -429,27 +474,36 @@ reset the engine starts in the bus-free wait.
 
 Per sensor; the other sensors are unaffected, except that the bus is shared.
 
-=================================  ==========================  ==================================================
-error                              detection                   action
-=================================  ==========================  ==================================================
-NACK on an init access             ACK bit read high           counts as a failed attempt: the same retry and
-                                   (``err`` ADDR or DATA       FAILED rules as a readback mismatch; NACK
-                                   NACK)                       counter, sticky NACK status, IRQ NACK
-NACK on a data read                ACK bit read high           no beat; NACK counter, sticky NACK status, IRQ
-                                                               NACK; the sensor re-runs init (it lost power or
-                                                               state) and its next beat carries FIRST
-SDA held low when the engine       SDA low, SCL high, L        bus clear: up to nine SCL clocks until SDA reads
-wants to start, or after reset     cycles, at the line check   high, then a START and a STOP; bus-clear
-                                                               counter, IRQ BUS_CLEAR. Still low: as the next line
-SCL held low past STRETCH_LIMIT    SCL low ``stretch_limit``   transfer ends with BUS_STUCK, both lines released,
-(or SDA still low after a bus      cycles after release        sticky BUS_STUCK status, bus-stuck counter, IRQ
-clear)                                                         BUS_STUCK; the access counts as failed for its
-                                                               sensor: a failed attempt in init, in streaming no
-                                                               beat and init again
-all six bytes 0xFF, ACKed          frame builder               SUSPECT, as in the SPI block
-no data-ready, INT stuck, init     as the SPI block            as the SPI block (doc/accel_seq.rst, section 11)
-readback mismatch, FIFO full
-=================================  ==========================  ==================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - error
+     - detection
+     - action
+   * - NACK on an init access
+     - ACK bit read high (``err`` ADDR or DATA NACK)
+     - counts as a failed attempt: the same retry and FAILED rules as a readback mismatch;
+       NACK counter, sticky NACK status, IRQ NACK
+   * - NACK on a data read
+     - ACK bit read high
+     - no beat; NACK counter, sticky NACK status, IRQ NACK; the sensor re-runs init (it lost
+       power or state) and its next beat carries FIRST
+   * - SDA held low when the engine wants to start, or after reset
+     - SDA low, SCL high, L cycles, at the line check
+     - bus clear: up to nine SCL clocks until SDA reads high, then a START and a STOP;
+       bus-clear counter, IRQ BUS_CLEAR. Still low: as the next line
+   * - SCL held low past STRETCH_LIMIT (or SDA still low after a bus clear)
+     - SCL low ``stretch_limit`` cycles after release
+     - transfer ends with BUS_STUCK, both lines released, sticky BUS_STUCK status, bus-stuck
+       counter, IRQ BUS_STUCK; the access counts as failed for its sensor: a failed attempt
+       in init, in streaming no beat and init again
+   * - all six bytes 0xFF, ACKed
+     - frame builder
+     - SUSPECT, as in the SPI block
+   * - no data-ready, INT stuck, init readback mismatch, FIFO full
+     - as the SPI block
+     - as the SPI block (the SPI sequencer's specification, section 11)
 
 An all-0xFF read is ACKed by definition here: a read that the target did not ACK produces
 no beat. A floating SDA reads as a NACK on the device address.
@@ -458,8 +512,8 @@ no beat. A floating SDA reads as a NACK on the device address.
 ===============
 
 The SPI sequencer's map is kept: every offset, field, access and reset rule of
-doc/accel_seq.rst section 10 holds, with the differences and additions below. Offsets not
-listed in either answer SLVERR.
+the SPI sequencer's specification, section 10, holds, with the differences and additions
+below. Offsets not listed in either answer SLVERR.
 
 Changed reset values and read-only contents:
 
@@ -577,7 +631,8 @@ Entries 4 .. 7 are off. FORMAT (and each beat's FORMAT field) is 0x0F after init
 8. Sensor controller, scheduler, qualifier, FIFO
 ================================================
 
-As the SPI block's (doc/accel_seq.rst, sections 5, 6, 8, 9), with the I2C response error:
+As the SPI block's (the SPI sequencer's specification, sections 5, 6, 8, 9), with the I2C
+response error:
 
 - a response with ``err`` != none to an init access is a failed attempt (as a mismatch);
 - a response with ``err`` != none to a data read gives no frame; the sensor re-runs init,
@@ -607,43 +662,51 @@ watchdog's: stale event and init. ``done_err_q`` holds from one response to the 
 controllers read it only with ``done_i``.
 
 The stuck-INT window after a completed read is ``StuckWindowCycles`` (50) cycles, counted
-as in the SPI block (doc/accel_seq.rst, section 6: the cycles after the one of ``done_i``,
-with the re-read rule): cycles c + 2 .. c + 51. The response comes at the edge at which the
-master releases SDA for the STOP (the edge that starts cycle c), and a target clears
-data-ready only when it sees the STOP on the wire. Through the INT synchronizer (2 cycles)
-the window's last cycle shows INT as the pin was 50 cycles after that edge. The Fast-mode
-rise time (at most 300 ns) is counted from 30 % to 70 % of the supply; a pull-up's RC rise
-reaches 70 % about 430 ns (22 cycles) after the release. The window so leaves about 28
-cycles (560 ns) for the target's INT to fall after it saw the STOP. A target slower than
-that makes a sample read twice (the re-read's window then finds INT low and the sensor stays
-in RUN): an extra frame with the same data and no flag of its own, and the bus time of one
-more six-byte read (section 13).
+as in the SPI block (the SPI sequencer's specification, section 6: the cycles after the one
+of ``done_i``, with the re-read rule): cycles c + 2 .. c + 51. The response comes at the
+edge at which the master releases SDA for the STOP (the edge that starts cycle c), and a
+target clears data-ready only when it sees the STOP on the wire. Through the INT
+synchronizer (2 cycles) the window's last cycle shows INT as the pin was 50 cycles after
+that edge. The Fast-mode rise time (at most 300 ns) is counted from 30 % to 70 % of the
+supply; a pull-up's RC rise reaches 70 % about 430 ns (22 cycles) after the release. The
+window so leaves about 28 cycles (560 ns) for the target's INT to fall after it saw the
+STOP. A target slower than that makes a sample read twice (the re-read's window then finds
+INT low and the sensor stays in RUN): an extra frame with the same data and no flag of its
+own, and the bus time of one more six-byte read (section 13).
 
 9. Sample beat
 ==============
 
-Bit-identical to the SPI sequencer's beat: doc/accel_seq.rst, section 7 (layout, flags,
-axis assembly). FORMAT is the verified DATA_FORMAT, 0x0F with the default table.
+Bit-identical to the SPI sequencer's beat: the SPI sequencer's specification, section 7
+(layout, flags, axis assembly). FORMAT is the verified DATA_FORMAT, 0x0F with the default
+table.
 
 10. Latency and bus budget
 ==========================
 
 Default configuration, no clock stretching, bus otherwise idle. The fixed parts are the SPI
-block's (doc/accel_seq.rst, section 12): 10 cycles from the pin to the qualify pulse, about
-3 from there to the accepting edge, about 4 from the response to tvalid. The budget column is
-computed from section 4.4; the measured figures follow the table. The top's adapter between scheduler and engine
-(section 11) adds no cycle: the device address and the frame gate are combinational from
-flops.
+block's (the SPI sequencer's specification, section 12): 10 cycles from the pin to the
+qualify pulse, about 3 from there to the accepting edge, about 4 from the response to
+tvalid. The budget column is computed from section 4.4; the measured figures follow the
+table. The top's adapter between scheduler and engine (section 11) adds no cycle: the device
+address and the frame gate are combinational from flops.
 
-=======================================  ============  ======================================
-target                                   limit         budget
-=======================================  ============  ======================================
-one sensor, INT pin rise to tvalid       10,800        10 + 3 + 10,631 + 4 = 10,648
-two sensors rising together, last        21,600        10 + 3 + 10,631 + (83 + 1) + 10,631
-tvalid                                                 + 4 = 21,363
-two sensors at 800 Hz for 64 periods     no loss       bus load 2 x (10,631 + 84) / 62,500
-                                                       = 34 %
-=======================================  ============  ======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 39 12 38
+
+   * - target
+     - limit
+     - budget
+   * - one sensor, INT pin rise to tvalid
+     - 10,800
+     - 10 + 3 + 10,631 + 4 = 10,648
+   * - two sensors rising together, last tvalid
+     - 21,600
+     - 10 + 3 + 10,631 + (83 + 1) + 10,631 + 4 = 21,363
+   * - two sensors at 800 Hz for 64 periods
+     - no loss
+     - bus load 2 x (10,631 + 84) / 62,500 = 34 %
 
 Measured by ``make test`` (``tests/accel_i2c/test_i2c_top_streaming.py``, test ``latency``,
 five rounds per case, from the cycle in which the INT rise reached the pin to the first cycle
@@ -657,8 +720,8 @@ to 4,916 + 84 cycles for an init readback) can delay a data read by that much. I
 sensor takes 4 x (3,601 + 84 + 4,916 + 84) = 34,740 cycles (0.7 ms).
 
 Bus budget. The SPI block's rule holds here (the SPI sequencer's specification, section
-3.1), with the figures of this bus: a configuration is legal only where every part's sample period P (50,000,000 /
-ODR cycles) is longer than
+3.1), with the figures of this bus: a configuration is legal only where every part's sample
+period P (50,000,000 / ODR cycles) is longer than
 
    B = (N + 1) x T_DATA + k x T_MAINT
    k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT))
@@ -785,8 +848,8 @@ rtl/common wrappers, the reused units from rtl/accel_seq/, and the I2C files.
 =====================
 
 cocotb 2.1 on Verilator with assertions on, from a random initial state, fixed seeds with
-readable names, as the SPI block's. Tests are written from this specification by someone
-other than the designer.
+readable names, as the SPI block's. Tests are written from this specification, not from
+the RTL.
 
 - **Target model** (Python, per sensor): the ADXL345's I2C side: 64-byte register file,
   address match on DEVICE_ADDR, ACK/NACK, auto-increment on multi-byte access, INT raised

@@ -398,8 +398,9 @@ Details:
   verdict and leaves the mark as it is: that read takes whatever the part loaded, and its
   own window decides.
 - What the rule assumes: the part drops INT within the window (and, within the budget,
-  before its next sample), that is by 2H cycles after nCS rose as the window's last cycle sees the pin (240 ns at the default; a part slower
-  than that has each sample read twice); and the configuration keeps the bus budget of
+  before its next sample), that is by 2H cycles after nCS rose as the window's last cycle
+  sees the pin (240 ns at the default; a part slower than that has each sample read
+  twice); and the configuration keeps the bus budget of
   section 3.1, so that the part's next sample comes after the re-read's nCS rise. Outside
   the budget a sample can land in both the read and its re-read, and the sensor is then
   taken for stuck.
@@ -806,8 +807,8 @@ property never hit or never built, and on a run without a coverage file. Code in
 ``tests/accel_seq/cover/exclusions.txt``. Code in generate branches that no tested
 configuration builds has no coverage points at all and so does not show in the figures.
 
-Measured by ``make coverage`` in ``.ci/run`` on a clean clone (77 tests, 71 simulation runs
-merged, 679 s for the tests on 8 workers):
+Measured by ``make coverage`` in ``make ci`` (``.ci/run``) on a clean clone, 77 tests and 71
+simulation runs merged (the README names the revision and gives the run times):
 
 =====================================  ===============  ===============
 unit                                   lines            branches
@@ -964,12 +965,12 @@ no depth); "k-induction" is ``smtbmc bitwuzla`` with the depth given.
      - default (N = 4)
 
 ``make formal`` also fails a proof whose prepared model holds no assertion, and prints the
-number each proof checked. Measured by ``make formal`` (8 jobs) in ``.ci/run``: eight proofs
+number each proof checked. Measured by ``make formal`` (8 jobs) in ``make ci``: eight proofs
 (the six above, and ``formal_csr_i2c`` and ``formal_sensor_ctrl_i2c``, the register block's
 I2C map and the controller's I2C build, specified with the I2C accelerometer sequencer), all
-PASS in prove mode; the longest are ``formal_csr`` (pdr, 15 assertions, 28 s) and
-``formal_stream_fifo`` (k-induction depth 4, 19 assertions, 24 s). The controller's proofs
-check 37 assertions each, the stuck window and re-read rule among them.
+PASS in prove mode; the longest are ``formal_csr`` (pdr, 15 assertions) and
+``formal_stream_fifo`` (k-induction depth 4, 19 assertions). The controller's proofs check
+37 assertions each, the stuck window and re-read rule among them.
 
 14.3 Mutation testing
 ---------------------
@@ -996,32 +997,25 @@ without the assertion sections, the whole unit as one partition proved by SAT), 
 fails unless the proof passes. The target fails on any row that is neither killed, proved
 equivalent nor waived (at most two, each with its reason in the table).
 
-Measured by ``make mutants`` (8 jobs) in ``.ci/run`` on a clean clone: 29 of 30 killed by
+Measured by ``make mutants`` (8 jobs) in ``make ci`` on a clean clone: 29 of 30 killed by
 their tests; one, a default of the POLL_PERIOD read-modify-write that every POLL_PERIOD write
-overwrites, proved equivalent by eqy in 232 s; none waived; 326 s in all, the baseline runs of
-the nine tests used included. The rows find their lines by text;
-the controller's rows still plant the same faults after the re-read rule moved their lines. As a check that the eqy set-up can
-fail, the same proof run by hand on the counter fault of row m13 ends in FAIL within a
-minute.
+overwrites, proved equivalent by eqy; none waived. The rows find their lines by text; the
+controller's rows still plant the same faults after the re-read rule moved their lines. As a
+check that the eqy set-up can fail, the same proof run outside ``make mutants`` on the counter
+fault of row m13 ends in FAIL within a minute.
 
 14.4 Run times
 --------------
 
-Wall clock of the closure targets, measured once in ``.ci/run`` on a clean clone on the
-8-core machine (nothing else running):
-
-========================================  ==========  ============================================
-target                                    wall time   notes
-========================================  ==========  ============================================
-``make test``                             858 s       177 tests of the three blocks, 8 workers
-``make coverage``                         679 s       the 77 tests of this block (report extra)
-``make formal``                           41 s        eight proofs, eight at a time
-``make mutants``                          326 s       nine baseline runs, 29 simulations, one eqy
-========================================  ==========  ============================================
-
-The Verilator builds take most of the coverage and mutant time (each mutant is a fresh build
-of its test's top); the two eight-sensor bus-budget tests take about three minutes of
-simulation on one worker.
+``make ci``, the command ``.ci/run`` runs, takes lint and elaboration first and then the four
+long targets two at a time (``make -j2``): ``make test`` beside ``make coverage``, then
+``make formal`` and ``make mutants`` as a slot frees. Each target keeps its own parallelism
+(pytest's eight workers, eight proofs, eight mutants), so two running together share the
+cores; the pairing fills the cores that one target leaves idle at its end, when only its
+longest simulations still run (the eight-sensor bus-budget tests and the I2C streaming and
+error files). Verilator's C++ compiles go through ccache where it is installed: every build
+compiles the same runtime library, and several test files build the same design. The
+README gives the figures of the last clean-clone run.
 
 15. Known issues
 ================

@@ -611,7 +611,7 @@ wiring only. File list: ``rtl/temp3w/temp3w.f`` (package, ``rtl/common`` wrapper
 13. Verification plan
 =====================
 
-Tests are written from this specification by another engineer (``tests/temp3w/``):
+Tests are written from this specification, not from the RTL (``tests/temp3w/``):
 cocotb 2.1 on Verilator with assertions on, from a random initial state, fixed seeds with
 readable names, wrapper tops with ``eeprom_wait_cycles`` and ``sample_cycles`` scaled down
 (a wrapper keeps ``test_mode_i`` as a port, as the top has it: tied to a constant, the
