@@ -18,8 +18,8 @@ in `rtl/common/`.
 | `rtl/common/` | wrappers shared by the blocks: synchronizer cell, reset synchronizer, 1R1W RAM |
 | `rtl/accel_seq/`, `rtl/accel_i2c/`, `rtl/temp3w/` | each block's package, units, top and file list (`*.f`); the I2C block reuses the SPI block's units (`doc/accel_i2c.rst`, section 11) |
 | `tests/common/` | `simrun.py`: builds and runs one cocotb module on Verilator |
-| `tests/accel_seq/`, `tests/accel_i2c/`, `tests/temp3w/` | cocotb testbenches: plant or target models of the parts, bus monitors, block models, unit and top-level tests, `wrappers/` with thin tops for other configurations; `formal/` SymbiYosys proofs; in `tests/accel_seq/` also `cover/` (coverage checkers, report, exclusions), `mutants/` (mutant table and runner) and `gate/` (gate-level runs of the flow's netlist) |
-| `tests/cases/`, `tests/fixtures/` | test inputs written by the project / taken from elsewhere (none needed: every stimulus is generated from named seeds) |
+| `tests/accel_seq/`, `tests/accel_i2c/`, `tests/temp3w/` | cocotb testbenches: plant or target models of the parts, bus monitors, block models, unit and top-level tests, `wrappers/` with thin tops for other configurations; `formal/` SymbiYosys proofs in the SPI and I2C folders (the register block's proof in the I2C map sits in `tests/accel_seq/formal/` with the SPI one); in `tests/accel_seq/` also `cover/` (coverage checkers, report, exclusions), `mutants/` (mutant table and runner) and `gate/` (gate-level runs of the flow's netlist) |
+| `tests/cases/`, `tests/fixtures/` | not present: they would hold test inputs written by the project and taken from elsewhere; every stimulus is generated from named seeds |
 | `doc/` | the specifications (reStructuredText) |
 | `flow/<block>/` | OpenROAD-flow-scripts settings (`config.mk`) and constraints (`constraint.sdc`); `flow/accel_seq/` also holds the elaboration check (`elab.tcl`) and the equivalence script (`equiv.tcl`); `flow/pnr_report.*` reads a finished layout's reports |
 
@@ -28,19 +28,26 @@ in `rtl/common/`.
 Tools on the machine: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 with Bitwuzla and ABC, eqy, Icarus Verilog (gate level), OpenROAD-flow-scripts (layout).
 `.ci/run` installs the rest (Python 3.11 packages of `tests/requirements.txt`: cocotb 2.1.0,
-cocotbext-axi 0.1.28, pytest, pytest-xdist; the Debian package sigrok-cli, which decodes the
-SPI and I2C traces) and runs the test command:
+cocotbext-axi 0.1.28, pytest 9.2.0, pytest-xdist 3.9.0; the Debian packages sigrok-cli, which
+decodes the SPI and I2C traces, make, and ccache, through which the simulators' C++ compiles
+go) and runs the test command:
 
-    make lint elab test coverage formal mutants
+    make ci
+
+`make ci` runs `make lint elab`, then `make test coverage formal mutants` two targets at a
+time: test beside coverage, then formal and mutants as a slot frees, each with its own eight
+workers or jobs, so that one target's last long simulations share the cores with the next
+target instead of leaving them idle. Each target also runs on its own.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | `verilator --lint-only -Wall` and `slang -Werror` on every block's top and every wrapper top in each configuration the tests build, `verible-verilog-format --verify` on every SystemVerilog file, `verible-verilog-lint` on the RTL; waivers are inline, each with its reason |
+| `make ci` | what `.ci/run` runs: `make lint elab`, then test, coverage, formal and mutants two at a time |
+| `make lint` | `verilator --lint-only -Wall` and `slang -Werror` on every block's top and every wrapper top, at its defaults and in the configurations the Makefile lists (not every configuration a test builds), `verible-verilog-format --verify` on every SystemVerilog file, `verible-verilog-lint` on the RTL; waivers are inline, each with its reason |
 | `make elab` | Yosys reads each block as synthesis does and fails on any latch, combinational loop, undriven, multiply driven or initialized net |
-| `make test` | every cocotb test of the three blocks through pytest, one worker per core; `TEST=name` selects by name; the measured latencies are printed at the end |
-| `make coverage` | the SPI sequencer's whole suite with Verilator line, branch and user coverage, merged; fails below 90 % lines or branches in any unit or in total, or on a cover point not hit |
+| `make test` | every cocotb test of the three blocks through pytest, one worker per core, the tests of one file on one worker (they share its builds); `TEST=name` selects by name; the measured latencies are printed at the end |
+| `make coverage` | the SPI sequencer's whole suite with Verilator line and user coverage, merged (the branch figure counts the if/else, `?:` and case arms among the line points); fails below 90 % lines or branches in any unit or in total, or on a cover point not hit |
 | `make formal` | every `tests/*/formal/*.sby` in prove mode; a bounded, undecided or timed-out proof fails |
-| `make mutants` | the 30 deliberate test bugs of `tests/accel_seq/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make mutants` | the 30 planted one-line RTL faults (deliberate test bugs) of `tests/accel_seq/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 | `make pnr BLOCK=<name>` | the stock OpenROAD flow on ihp-sg13g2 in `build/pnr` (not part of CI; about 90 minutes for the SPI sequencer on 8 shared cores) |
 | `make pnr-report` | setup and hold slack per corner, routing, DRC and cell figures of the finished layout; fails on a negative slack, an unrouted net, a DRC violation or a report it cannot read |
 | `make gl-test`, `make gl-xstart` | the flow's netlist in Icarus with the kit's cell models: four-sensor steady streaming against the model; start from X, every control output known after reset |
@@ -74,29 +81,30 @@ is taken for stuck.
 
 Every top-level test runs the SPI bus monitor (the specification's timing table, SDIO
 contention, one nCS low at a time). INT edges and the plant's SDIO output land at a random
-phase inside the cycle and inside t_SDO.
+phase inside the cycle and inside t_SDO (except in `test_top_reread.py`'s cocotb test
+`new_rise_as_read_ends`, which puts the rise on the pin in the cycle nCS rises).
 
 ### Measured figures
 
 | figure | measured | requirement | make target (test) |
 | --- | --- | --- | --- |
-| one sensor, INT pin rise to tvalid | 700 cycles | at most 760 | `make test` (`test_top_streaming.py::latency`) |
-| four sensors rising together, last tvalid | 2,791 cycles | at most 3,040 | `make test` (`test_top_streaming.py::latency`) |
-| eight sensors together (NUM_SENSORS = 8), last tvalid | 5,579 cycles | within 15,625 | `make test` (`test_top_streaming.py::latency_eight`) |
-| one sensor, a one-byte MAINT access in flight | 916 cycles | at most 976 (760 + the 216 cycles an access in flight adds, spec section 12) | `make test` (`test_top_latency_maint.py`) |
-| NUM_SENSORS = 8, four rising together while a fifth sensor's init access is on the bus | 3,007 cycles | at most 3,040 | `make test` (`test_top_latency_maint.py`) |
-| four sensors at 3200 Hz, 64 periods | 256 beats, none lost, each equal to the model | no loss | `make test` (`test_top_streaming.py`) |
+| one sensor, INT pin rise to tvalid | 700 cycles | at most 760 | `make test` (`test_top_streaming.py`, cocotb test `latency`) |
+| four sensors rising together, last tvalid | 2,791 cycles | at most 3,040 | `make test` (`test_top_streaming.py`, cocotb test `latency`) |
+| eight sensors together (NUM_SENSORS = 8), last tvalid | 5,579 cycles | within 15,625 | `make test` (`test_top_streaming.py`, cocotb test `latency_eight`) |
+| one sensor, a one-byte MAINT access in flight | 916 cycles | 760 holds with the bus idle; with an access in flight the specification's bound is 976 (760 + 216, spec section 12), a known issue | `make test` (`test_top_latency_maint.py`, cocotb test `latency_maint`) |
+| NUM_SENSORS = 8, four rising together while a fifth sensor's init access is on the bus | 3,007 cycles | at most 3,040 | `make test` (`test_top_latency_maint.py`, cocotb test `latency_maint_eight`) |
+| four sensors at 3200 Hz, 64 periods | 256 beats, none lost, each equal to the model | no loss | `make test` (`test_top_streaming.py`, cocotb test `steady_streaming`) |
 | coverage, lines | 98.5 % in total (866 of 879); lowest unit `ivory_spi3w_engine` 92.6 % | at least 90 % per unit and in total | `make coverage` |
 | coverage, branches | 99.3 % in total (278 of 280); lowest unit `ivory_spi3w_engine` 97.1 % | at least 90 % per unit and in total | `make coverage` |
 | cover points | 115 of 115 hit (38 test-plan points, 77 in the RTL) | every one | `make coverage` |
 | formal proofs | 8 of 8 pass in prove mode: engine, stream FIFO (depths 16 and 2), scheduler, sensor controller (SPI and I2C configurations), register block (SPI and I2C maps) | all pass | `make formal` |
-| mutants | 29 of 30 killed by their tests, 1 proved equivalent by eqy, 0 waived | every one killed or at most two waived | `make mutants` |
+| mutants | 29 of 30 killed by their tests, 1 proved equivalent by eqy, 0 waived | each killed or proved equivalent by eqy; at most two waived | `make mutants` |
 | layout, setup worst slack | slow corner +6.09 ns, fast corner +12.01 ns; total negative slack 0 at both | no negative slack at 50 MHz | `make pnr BLOCK=accel_seq`, `make pnr-report` |
 | layout, hold worst slack | slow corner +0.35 ns, fast corner +0.05 ns, beyond a 0.15 ns hold uncertainty; total negative slack 0 at both | no negative slack | `make pnr BLOCK=accel_seq`, `make pnr-report` |
 | layout, routing | 30,860 signal nets routed, 0 unrouted, 0 router DRC violations; every port has a minimum and a maximum delay, every input a driving cell and every output a load; OpenSTA check_setup clean | every net routed, no DRC violation | `make pnr BLOCK=accel_seq`, `make pnr-report` |
 | layout, size | 31,050 instances, 565,465 um^2 cell area, 5,045 flip-flops | -- | `make pnr BLOCK=accel_seq`, `make pnr-report` |
-| gate level, start from X | every control output (nCS, SCLK, SDIO and its enable, tvalid, tlast, the AXI4-Lite ready and valid outputs, irq_o) known in reset and for 2,000 cycles after it, on the netlist of revision 4d6c62a | all known | `make gl-xstart` (on the layout's `6_final.v`) |
-| gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the netlist (`6_final.v`) of revision 4d6c62a with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,720 s) | beats equal to the model | `make gl-test` |
+| gate level, start from X | every control output (nCS, SCLK, SDIO and its enable, tvalid, tlast, the AXI4-Lite ready and valid outputs, irq_o) known in reset and for 2,000 cycles after it, on the netlist of revision 4d6c62a (not repeated since; the bench's model, plant and top bench have changed) | all known | `make gl-xstart` (on the layout's `6_final.v`) |
+| gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the netlist (`6_final.v`) of revision 4d6c62a with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,720 s); not repeated since the bench's model, plant and top bench changed | beats equal to the model | `make gl-test` |
 
 Per-unit coverage and the exclusions with their reasons are in the specification, section 14,
 and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone of revision 580041f
@@ -147,9 +155,9 @@ The SPI block's bus budget holds on this bus with its own figures (I2C spec sect
 
 | figure | measured | requirement | make target (test) |
 | --- | --- | --- | --- |
-| one sensor, INT pin rise to tvalid | 10,647 cycles | at most 10,800 | `make test` (`test_i2c_top_streaming.py::latency`) |
-| two sensors rising together, last tvalid | 21,362 cycles | at most 21,600 | `make test` (`test_i2c_top_streaming.py::latency`) |
-| two sensors at 800 Hz, 64 periods | 128 beats, none lost, each equal to the model | no loss | `make test` (`test_i2c_top_streaming.py`) |
+| one sensor, INT pin rise to tvalid | 10,647 cycles | at most 10,800 | `make test` (`test_i2c_top_streaming.py`, cocotb test `latency`) |
+| two sensors rising together, last tvalid | 21,362 cycles | at most 21,600 | `make test` (`test_i2c_top_streaming.py`, cocotb test `latency`) |
+| two sensors at 800 Hz, 64 periods | 128 beats, none lost, each equal to the model | no loss | `make test` (`test_i2c_top_streaming.py`, cocotb test `steady_streaming`) |
 | formal: sensor controller in the I2C configuration, register block in the I2C map | pass (prove mode) | pass | `make formal` |
 | layout, setup / hold worst slack | slow +8.96 / +0.29 ns, fast +13.14 / +0.03 ns (hold beyond a 0.15 ns hold uncertainty); total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
 | layout, routing and size | 18,842 signal nets routed, 0 unrouted, 0 router DRC violations; every port with a minimum and a maximum delay, drive or load; 18,973 instances, 362,240 um^2 cell area, 3,768 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
@@ -178,9 +186,9 @@ data sheet is met at the default CLK_DIV (spec section 4).
 
 | figure | measured | requirement | make target (test) |
 | --- | --- | --- | --- |
-| reading period | 16 readings, timestamps exactly SAMPLE_CYCLES apart (4,000 and 1,920 cycles in the two scaled builds), across the time base's 2^32 wrap | exactly SAMPLE_CYCLES | `make test` (`test_temp3w_top.py::sixteen_readings`) |
-| alarm output after a reading | R_19 + 3 cycles, asserted within 4 cycles of the reading's last rising CLK edge for every alarm change, both directions, with hysteresis | within 4 cycles | `make test` (`test_temp3w_top.py::alarms_with_hysteresis`) |
-| init after a second reset | no write transfer when CONFIG, TH and TL already match | EEPROM spared | `make test` (`test_temp3w_top.py::init_writes_only_what_differs`) |
+| reading period | 16 readings, timestamps exactly SAMPLE_CYCLES apart (4,000 and 1,920 cycles in the two scaled builds), across the time base's 2^32 wrap | exactly SAMPLE_CYCLES | `make test` (`test_temp3w_top.py`, cocotb test `sixteen_readings`) |
+| alarm output after a reading | R_19 + 3 cycles, asserted within 4 cycles of the reading's last rising CLK edge for every alarm change, both directions, with hysteresis | within 4 cycles | `make test` (`test_temp3w_top.py`, cocotb test `alarms_with_hysteresis`) |
+| init after a second reset | no write transfer when CONFIG, TH and TL already match | EEPROM spared | `make test` (`test_temp3w_top.py`, cocotb test `init_writes_only_what_differs`) |
 | layout, setup / hold worst slack | slow +9.87 / +0.28 ns, fast +13.40 / +0.01 ns (hold beyond a 0.15 ns hold uncertainty); total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
 | layout, routing and size | 6,602 signal nets routed, 0 unrouted, 0 router DRC violations; every port with a minimum and a maximum delay, drive or load; 6,566 instances, 110,415 um^2 cell area, 1,059 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=temp3w`, `make pnr-report BLOCK=temp3w` |
 
@@ -195,14 +203,18 @@ No gate-level simulation of this block's netlist has been run.
 | SPI: SCLK_DIV 6 and 8 are legal but exceed the ADXL345's 5 MHz SCLK maximum | the legal range is the engine's; the specification (section 3) says so; the default 12 gives 4.17 MHz |
 | SPI: WATCHDOG_CYCLES is a build-time value | the default (31,250) is two 3200 Hz periods: an ODR of 1600 Hz or lower written into the init table needs a build with two of its periods (spec section 3.1), or a sensor in RUN goes stale between samples |
 | SPI: the 8-sensor latency margin with maintenance in flight is 33 cycles | 3,007 of 3,040 |
+| SPI: one sensor's INT to tvalid exceeds the requirements' 760 cycles when its data-ready qualifies in or after the cycle of another sensor's MAINT grant (916 measured, 976 bound) | the scheduler does not preempt an access on the bus (spec sections 9 and 12); a MAINT access runs only during a sensor's init, readback or retry |
+| SPI bench: the idle-bus latency figures come from one round each | `test_top_streaming.py`'s cocotb test `latency` fires one random sensor once and the four sensors once; the maintenance test's rounds span the grant (its worst rise before the grant: 703 cycles) |
+| SPI: a part that drops INT more than 2H after nCS rises (240 ns at SCLK_DIV 12) has every sample read twice | the stuck window (spec section 6); the ADXL345 drops it as the burst read ends |
 | SPI and I2C: a re-read frame's TIME is the time base in the last cycle of the stuck window, not an INT edge | the part loaded that sample as the read ended, so there is no edge to stamp (spec section 6) |
 | SPI and I2C: a line stuck high is flagged STUCK one read later than by a single window, after one frame of the re-read | the re-read rule (spec section 6); a healthy part whose sample landed during its read is no longer flagged |
 | SPI and I2C: the bus budget (SPI spec section 3.1, I2C spec section 10) is the integrator's to keep | the parts' data rate is a value in the init table, which the block does not interpret; outside the budget a healthy sensor can be flagged STUCK or a sample replaced before its read, with no flag |
 | SPI and I2C: the first frame after an init that outlasts a sample period (a REINIT of a running part, an init waiting for a busy bus) can carry a sample newer than its TIME | INT stays high while the part replaces an unread sample, so the qualifier sees one rise (spec section 6); the frame carries FIRST |
 | sensor controller: the port-level monitor of the stuck rule restates the design's window and held-high logic | its assertions and formal invariants do not check the rule independently; the unit and top-level tests do (`test_sensor_ctrl_reread.py`, `test_top_reread.py`); no assertion checks that each DATA request has a cause, and no mutant sits on the re-read lines |
 | I2C: a target that drops INT more than about 560 ns after it sees the STOP has every sample read twice | the stuck window (I2C spec sections 8 and 13): duplicate frames, twice the bus time, the two-sensor latency limit not met |
-| layout: port constraints time the neighbouring logic's flops at the ideal clock edge | its clock insertion delay is not known here; the hold figures of the ports are for that assumption (the constraint files give every value's reason) |
-| SPI bench: several cover points are hit only once | `drop_flag_delivered_c`, `tready_held_low_c`, `num_sensors_8_c`, `init_to_poll_c`, `stale_c`: a stimulus change can make `make coverage` fail |
+| I2C: the latency limits (10,800 and 21,600 cycles) hold with the bus idle and no clock stretching | a maintenance access already on the bus delays a data read by up to 4,916 + 84 cycles (I2C spec section 10), and a stretch by its length; no test measures these cases |
+| layout: port constraints time the neighbouring logic's flops at the ideal clock edge | its clock insertion delay is not known here; the hold figures of the ports are for that assumption (the constraint files give each value's reason; this assumption is stated here only) |
+| SPI bench: ten cover points are hit only once in the suite (`make coverage` prints each count) | `drop_flag_delivered_c`, `tready_held_low_c`, `init_to_poll_c`, `init_to_disabled_c`, `run_to_init_watchdog_c`, `poll_to_init_c`, `failed_to_init_c`, `failed_to_disabled_c`, `stale_c`, `stale_recovered_c`: a stimulus change can make `make coverage` fail |
 | coverage: the I2C-only branches and cover points of the shared units are not counted | `make coverage` runs the SPI sequencer's suite; no coverage target runs the I2C block |
 | mutants: the eqy proof of the equivalent mutant covers the default configuration only | |
 | a bench that starts the clock before pulling reset can trip reset-gated assertions at time 0 | the benches write clock and reset before the first edge |
