@@ -51,7 +51,7 @@ target instead of leaving them idle. Each target also runs on its own.
 | `make pnr BLOCK=<name>` | the stock OpenROAD flow on ihp-sg13g2 in `build/pnr` (not part of CI; about 90 minutes for the SPI sequencer on 8 shared cores) |
 | `make pnr-report` | setup and hold slack per corner, routing, DRC and cell figures of the finished layout; fails on a negative slack, an unrouted net, a DRC violation or a report it cannot read |
 | `make gl-test`, `make gl-xstart` | the flow's netlist in Icarus with the kit's cell models: four-sensor steady streaming against the model; start from X, every control output known after reset |
-| `make equiv-ref REF=<commit>` | Yosys proves the SPI sequencer of the working tree equivalent to that of an earlier revision |
+| `make equiv-ref REF=<commit>` | Yosys proves the SPI sequencer of the working tree equivalent to that of an earlier revision (another block with `FILELIST=` and `TOP=`) |
 
 Every simulation is built with assertions on and a random initial state
 (`--x-initial unique --x-assign unique`, `+verilator+rand+reset+2`); seeds have readable
@@ -107,19 +107,21 @@ phase inside the cycle and inside t_SDO (except in `test_top_reread.py`'s cocotb
 | gate level, steady streaming | four sensors at 3200 Hz for 64 periods on the netlist (`6_final.v`) of revision 4d6c62a with the kit's cell models (zero delay, Icarus): 256 beats, each equal to the model, none lost (3,720 s); not repeated since the bench's model, plant and top bench changed | beats equal to the model | `make gl-test` |
 
 Per-unit coverage and the exclusions with their reasons are in the specification, section 14,
-and in `tests/accel_seq/cover/exclusions.txt`. `.ci/run` on a clean clone of revision 580041f
-with HOME unset took 38 min on the 8-core machine, more than the half hour it aims at (the
-bus-budget tests put about three minutes of simulation each on one worker): `make test` 177
-pytest items in 14 min 17 s, `make coverage` 77 items in 11 min 19 s, `make formal` 8 proofs at
-8 jobs (the longest 41 s), `make mutants` 326 s at 8 jobs. After that revision only comments,
-test-plan rows and review edits of the three bus-budget test files changed; those files were
-run again (7 items, passed).
+and in `tests/accel_seq/cover/exclusions.txt`. The latency, coverage, formal and mutant
+figures above are those of `.ci/run` on a clean clone of revision f94b5c7 with HOME unset,
+which passed in 19 min 20 s on the 8-core machine, within the half hour it aims at. Under
+`make ci`, `make test` (177 pytest items, 15 min 48 s) ran beside `make coverage` (77 items,
+13 min 22 s for the tests), then `make formal` (8 proofs at 8 jobs, the longest 41 s) and
+`make mutants` (225 s at 8 jobs); each of those times was taken while another target shared
+the cores. After that revision only the README changed: this paragraph, the `make equiv-ref`
+row and the equivalence proofs in the two layout paragraphs below.
 
 The layout figures are those of one `make pnr BLOCK=accel_seq` run (87 min of flow stages on
-the 8-core machine, a test run beside it for part of the time) on revision 4d6c62a, whose RTL
-and flow settings are main's. The constraints (`flow/accel_seq/constraint.sdc`) give every
-port a maximum delay of 4 ns and a minimum one (inputs 0 ns, outputs the receiving kit flop's
-0.31 ns hold), a clock uncertainty of 0.25 ns for setup and 0.15 ns for hold, the kit's
+the 8-core machine, a test run beside it for part of the time) on revision 4d6c62a, whose flow
+settings are main's and whose RTL differs from main's in comments only: `make equiv-ref
+REF=4d6c62a` proves main's SPI sequencer equivalent to it (16,741 of 16,741 points). The
+constraints (`flow/accel_seq/constraint.sdc`) give every port a maximum delay of 4 ns and a
+minimum one (inputs 0 ns, outputs the receiving kit flop's 0.31 ns hold), a clock uncertainty of 0.25 ns for setup and 0.15 ns for hold, the kit's
 weakest buffer as input drive and 0.04 pF of output load; the flow repairs hold 0.1 ns beyond
 that (`HOLD_SLACK_MARGIN`). The sample FIFO stores only the beat's 104 variable bits; the
 reserved fields are constants.
@@ -162,10 +164,13 @@ The SPI block's bus budget holds on this bus with its own figures (I2C spec sect
 | layout, setup / hold worst slack | slow +8.96 / +0.29 ns, fast +13.14 / +0.03 ns (hold beyond a 0.15 ns hold uncertainty); total negative slack 0 | no negative slack at 50 MHz | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
 | layout, routing and size | 18,842 signal nets routed, 0 unrouted, 0 router DRC violations; every port with a minimum and a maximum delay, drive or load; 18,973 instances, 362,240 um^2 cell area, 3,768 flip-flops | every net routed, no DRC violation | `make pnr BLOCK=accel_i2c`, `make pnr-report BLOCK=accel_i2c` |
 
-The layout ran on revision 85688d5, whose RTL and flow settings are main's (37 min of flow
-stages), with the constraints described for the SPI block and a hold repair margin of 0.03 ns
-(`flow/accel_i2c/config.mk`: 0.1 ns ran the repair out of its buffer budget). No gate-level
-simulation of this block's netlist has been run.
+The layout ran on revision 85688d5 (37 min of flow stages), whose flow settings are main's and
+whose RTL differs from main's in comments only: `make equiv-ref REF=85688d5
+FILELIST=rtl/accel_i2c/accel_i2c.f TOP=ivory_accel_i2c_seq` proves main's I2C sequencer
+equivalent to it (11,909 of 11,909 points). It ran with the constraints described for the
+SPI block and a hold repair margin of 0.03 ns (`flow/accel_i2c/config.mk`: 0.1 ns ran the
+repair out of its buffer budget). No gate-level simulation of this block's netlist has been
+run.
 
 ## DS1626 thermometer controller `ivory_temp3w`
 
