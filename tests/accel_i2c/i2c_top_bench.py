@@ -47,6 +47,8 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[1]
 FILE_LIST = REPO / "rtl" / "accel_i2c" / "accel_i2c.f"
 WRAPPER = HERE / "wrappers" / "tb_accel_i2c_cfg.sv"
+# Address-space cap of these tests' builds and simulations (simrun.run's address_space_limit).
+TOP_ADDRESS_SPACE_LIMIT = 4 << 30
 
 CLK_NS = model.CLK_PERIOD_NS
 CLK_PS = CLK_NS * 1000

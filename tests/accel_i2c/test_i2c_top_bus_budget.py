@@ -30,6 +30,7 @@ from i2c_top_bench import (
     SENS_SAMPLES,
     SENS_STATUS,
     STATUS_STATE_MASK,
+    TOP_ADDRESS_SPACE_LIMIT,
     WRAPPER,
     I2cTopBench,
     Timing,
@@ -674,7 +675,6 @@ def test_bus_budget_figures():
 # pytest entry points
 # -------------------------------------------------------------------------------------------------
 
-PROCESS_MEMORY_LIMIT = 4 << 30
 # Section 10's largest sensor counts at the default SCL with lines at the pad, each watchdog two
 # sample periods.
 THREE_SENSORS_800 = build_config(num_sensors=3, watchdog_cycles=WATCHDOG_PERIODS * PLAN_800.period_cycles)
@@ -695,7 +695,7 @@ def _run(testcase, config, build):
         testcase=testcase,
         file_list=FILE_LIST,
         tests_dir=HERE,
-        address_space_limit=PROCESS_MEMORY_LIMIT,
+        address_space_limit=TOP_ADDRESS_SPACE_LIMIT,
     )
 
 

@@ -21,6 +21,7 @@ from i2c_top_bench import (
     FILE_LIST,
     HERE,
     REG_I2C_TIMING,
+    TOP_ADDRESS_SPACE_LIMIT,
     I2cTopBench,
     build_config,
     top_plusargs,
@@ -175,7 +176,6 @@ async def t_low_slow_scl_fall(dut):
 # pytest entry point
 # -------------------------------------------------------------------------------------------------
 
-PROCESS_MEMORY_LIMIT = 4 << 30
 DEFAULT_CONFIG = build_config()
 
 
@@ -191,5 +191,5 @@ def test_i2c_t_low_slow_scl_fall():
         testcase="t_low_slow_scl_fall",
         file_list=FILE_LIST,
         tests_dir=HERE,
-        address_space_limit=PROCESS_MEMORY_LIMIT,
+        address_space_limit=TOP_ADDRESS_SPACE_LIMIT,
     )

@@ -36,6 +36,7 @@ from i2c_top_bench import (
     SENS_STATUS,
     STATE_RUN,
     STATUS_STATE_MASK,
+    TOP_ADDRESS_SPACE_LIMIT,
     WRAPPER,
     I2cTopBench,
     build_config,
@@ -477,9 +478,6 @@ def test_bench_timing_figures():
 # pytest entry points: one simulation per cocotb test, each with its own seed name
 # -------------------------------------------------------------------------------------------------
 
-# Address-space cap for the build and the simulation: a Verilator run that grows without bound
-# fails with an allocation error instead of taking the shared machine's memory.
-PROCESS_MEMORY_LIMIT = 4 << 30
 DEFAULT_CONFIG = build_config()
 N1_CONFIG = build_config(num_sensors=1)
 N8_CONFIG = build_config(num_sensors=8, watchdog_cycles=EIGHT_WATCHDOG_CYCLES)
@@ -499,7 +497,7 @@ def _run(testcase, config=DEFAULT_CONFIG, build="i2c_top_default", wrapper=False
         testcase=testcase,
         file_list=FILE_LIST,
         tests_dir=HERE,
-        address_space_limit=PROCESS_MEMORY_LIMIT,
+        address_space_limit=TOP_ADDRESS_SPACE_LIMIT,
     )
 
 

@@ -37,6 +37,7 @@ from i2c_top_bench import (
     STATE_RUN,
     STATUS_STATE_MASK,
     STUCK_WINDOW_CYCLES,
+    TOP_ADDRESS_SPACE_LIMIT,
     I2cTopBench,
     build_config,
     healthy_source,
@@ -369,7 +370,6 @@ async def stop_rise_time(dut):
 # pytest entry points: one simulation per cocotb test, each with its own seed name
 # -------------------------------------------------------------------------------------------------
 
-PROCESS_MEMORY_LIMIT = 4 << 30
 DEFAULT_CONFIG = build_config()
 
 
@@ -385,7 +385,7 @@ def _run(testcase):
         testcase=testcase,
         file_list=FILE_LIST,
         tests_dir=HERE,
-        address_space_limit=PROCESS_MEMORY_LIMIT,
+        address_space_limit=TOP_ADDRESS_SPACE_LIMIT,
     )
 
 
