@@ -47,8 +47,6 @@ from test_i2c_top_stuck_window import report, sensor_registers
 # Section 10: P = 50,000,000 / ODR cycles; the watchdog is two sample periods.
 CLOCK_HZ = 50_000_000
 WATCHDOG_PERIODS = 2
-# SPI specification section 9: a MAINT request that has waited this long gets the next grant.
-MAINT_AGE_CYCLES = 15_625
 # Section 10: t_BUF (the bench's bus_free) and the scheduler's one hand-off cycle between two
 # transfers.
 HAND_OFF_CYCLES = 1
@@ -104,16 +102,9 @@ def maint_bus_cycles(timing: Timing) -> int:
     return timing.read_cycles(READBACK_BYTES) + timing.bus_free + HAND_OFF_CYCLES
 
 
-def bus_budget_from(t_data: int, t_maint: int, num_sensors: int) -> int:
-    """B = (N + 1) x T_DATA + k x T_MAINT, k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT)):
-    the MAINT accesses the aging lets in between a read and its re-read (section 10 with the SPI
-    specification's section 3.1)."""
-    aged = 1 + (num_sensors - 1) * t_data // (MAINT_AGE_CYCLES - t_maint)
-    return (num_sensors + 1) * t_data + aged * t_maint
-
-
 def bus_budget_cycles(timing: Timing, num_sensors: int) -> int:
-    return bus_budget_from(data_read_bus_cycles(timing), maint_bus_cycles(timing), num_sensors)
+    """B of section 10 (the SPI specification's section 3.1 with this bus's T_DATA and T_MAINT)."""
+    return model.bus_budget(num_sensors, data_read_bus_cycles(timing), maint_bus_cycles(timing))
 
 
 def restart_cycles(timing: Timing) -> int:
@@ -657,18 +648,18 @@ def test_bus_budget_figures():
         assert (data, maint) == (want_data, want_maint)
         for odr_hz, largest, figure in rows:
             period = CLOCK_HZ // odr_hz
-            assert bus_budget_from(data, maint, largest) == figure
+            assert model.bus_budget(largest, data, maint) == figure
             assert figure < period
             if largest < MAX_SENSORS:
-                assert bus_budget_from(data, maint, largest + 1) >= period
+                assert model.bus_budget(largest + 1, data, maint) >= period
     low, want_data, want_maint, sensors, at_pad, with_rise = SECTION_10_LONG_LOW
     long_low = Timing(build_config(scl_low_cycles=low))
     data, maint = data_read_bus_cycles(long_low), maint_bus_cycles(long_low)
     assert (data, maint) == (want_data, want_maint)
-    assert bus_budget_from(data, maint, sensors) == at_pad
+    assert model.bus_budget(sensors, data, maint) == at_pad
     rise_data = data + (read_clocks + T_BUF_CLOCKS) * RISE_CYCLES
     rise_maint = maint + (readback_clocks + T_BUF_CLOCKS) * RISE_CYCLES
-    assert bus_budget_from(rise_data, rise_maint, sensors) == with_rise
+    assert model.bus_budget(sensors, rise_data, rise_maint) == with_rise
 
 
 # -------------------------------------------------------------------------------------------------

@@ -877,6 +877,24 @@ def data_round_robin_order(last_granted: int, pending, num_sensors: int):
     return order
 
 
+# Section 9: a MAINT request that has waited this many cycles is granted before DATA.
+MAINT_AGE_CYCLES = 15_625
+
+
+def aged_maint_accesses(num_sensors: int, t_data: int, t_maint: int) -> int:
+    """Section 3.1: k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT)), the MAINT accesses
+    the aging lets in between a read and its re-read; T_DATA and T_MAINT are bus times from one
+    grant to the next (the I2C sequencer's specification, section 10, takes its own)."""
+    return 1 + (num_sensors - 1) * t_data // (MAINT_AGE_CYCLES - t_maint)
+
+
+def bus_budget(num_sensors: int, t_data: int, t_maint: int) -> int:
+    """Section 3.1: B = (N + 1) x T_DATA + k x T_MAINT, the longest time from a read's nCS fall
+    to its re-read's nCS rise; a configuration is legal only where every sample period is
+    longer."""
+    return (num_sensors + 1) * t_data + aged_maint_accesses(num_sensors, t_data, t_maint) * t_maint
+
+
 # -------------------------------------------------------------------------------------------------
 # Scoreboard
 # -------------------------------------------------------------------------------------------------

@@ -12,6 +12,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge, First, ReadOnly, Timer
 
+import model
 from test_scheduler import (
     CLK_PERIOD_NS,
     DATA,
@@ -38,7 +39,7 @@ GAP_CYCLES = 2 * HALF_PERIOD  # nCS high before the next transfer may start
 HANDOVER_CYCLES = 1  # section 9: the granted request goes to the engine in the next cycle
 T_DATA = 116 * HALF_PERIOD + 1  # section 3.1: bus time from one grant to the next
 T_MAINT = 36 * HALF_PERIOD + 1
-MAINT_AGE_CYCLES = 15_625  # section 9: a MAINT request that waited this long goes first
+MAINT_AGE_CYCLES = model.MAINT_AGE_CYCLES  # section 9: a MAINT request this old goes first
 # Section 6: the response's done in cycle d, the re-read pending from d + 2H + 1.
 REREAD_DELAY = 2 * HALF_PERIOD + 1
 # Section 9 leaves done_o in the response cycle or the next (the allowance of test_scheduler).
@@ -64,12 +65,8 @@ REREAD_HANDOFF = REREAD_PENDING_AFTER_GRANT - T_DATA
 
 
 def bus_budget(sensors: int, half_period: int = HALF_PERIOD) -> int:
-    """Section 3.1: B = (N + 1) x T_DATA + k x T_MAINT, with the MAINT accesses that can go
-    between a read and its re-read k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT))."""
-    t_data = 116 * half_period + 1
-    t_maint = 36 * half_period + 1
-    accesses = 1 + (sensors - 1) * t_data // (MAINT_AGE_CYCLES - t_maint)
-    return (sensors + 1) * t_data + accesses * t_maint
+    """Section 3.1's B at half period H: T_DATA = 116H + 1, T_MAINT = 36H + 1."""
+    return model.bus_budget(sensors, 116 * half_period + 1, 36 * half_period + 1)
 
 
 def maint_grants_allowed(waited: int) -> int:
@@ -258,7 +255,7 @@ class PortLedger:
             f"{span.reread_grant}"
         )
         # Section 3.1: at most N - 1 other reads and k MAINT accesses go between.
-        aged_bound = 1 + (self.sensors - 1) * T_DATA // (MAINT_AGE_CYCLES - T_MAINT)
+        aged_bound = model.aged_maint_accesses(self.sensors, T_DATA, T_MAINT)
         if span.maint > aged_bound or span.other_data > self.sensors - 1:
             self.errors.append(
                 f"{where}: {span.other_data} other reads and {span.maint} MAINT grants in the span;"

@@ -21,7 +21,7 @@ from top_bench import CLK_NS, OFF_EDGE_NS, now_ns
 NUM_SENSORS = 8
 CLOCK_HZ = 50_000_000
 # Specification section 9: a MAINT request that has waited this long gets the next grant.
-MAINT_AGE_CYCLES = 15_625
+MAINT_AGE_CYCLES = model.MAINT_AGE_CYCLES
 # Specification section 3.1: the bus time from one grant to the next, in half SCLK periods H.
 DATA_READ_H = 116
 ONE_BYTE_H = 36
@@ -78,11 +78,8 @@ def one_byte_bus_cycles(sclk_div: int) -> int:
 
 
 def bus_budget_cycles(num_sensors: int, sclk_div: int) -> int:
-    """B = (N + 1) x T_DATA + k x T_MAINT, k = 1 + floor((N - 1) x T_DATA / (15,625 - T_MAINT))
-    (specification section 3.1)."""
-    t_data, t_maint = data_read_bus_cycles(sclk_div), one_byte_bus_cycles(sclk_div)
-    aged_accesses = 1 + (num_sensors - 1) * t_data // (MAINT_AGE_CYCLES - t_maint)
-    return (num_sensors + 1) * t_data + aged_accesses * t_maint
+    """B of specification section 3.1 at this sclk_div."""
+    return model.bus_budget(num_sensors, data_read_bus_cycles(sclk_div), one_byte_bus_cycles(sclk_div))
 
 
 def budget_precondition(scenario: Scenario) -> list[str]:
