@@ -108,13 +108,12 @@ phase inside the cycle and inside t_SDO (except in `test_top_reread.py`'s cocotb
 
 Per-unit coverage and the exclusions with their reasons are in the specification, section 14,
 and in `tests/accel_seq/cover/exclusions.txt`. The latency, coverage, formal and mutant
-figures above are those of `.ci/run` on a clean clone of revision f94b5c7 with HOME unset,
-which passed in 19 min 20 s on the 8-core machine, within the half hour it aims at. Under
-`make ci`, `make test` (177 pytest items, 15 min 48 s) ran beside `make coverage` (77 items,
-13 min 22 s for the tests), then `make formal` (8 proofs at 8 jobs, the longest 41 s) and
-`make mutants` (225 s at 8 jobs); each of those times was taken while another target shared
-the cores. After that revision only the README changed: this paragraph, the `make equiv-ref`
-row and the equivalence proofs in the two layout paragraphs below.
+figures above are those of `.ci/run` on a clean clone of revision 622fd52 with HOME unset,
+which passed in 20 min 17 s on the 8-core machine, within the half hour it aims at. Under
+`make ci`, `make test` (177 pytest items, 17 min 30 s) ran beside `make coverage` (77 items,
+14 min 3 s for the tests), then `make formal` (8 proofs at 8 jobs, the longest 50 s) and
+`make mutants` (227 s at 8 jobs); each of those times was taken while another target shared
+the cores. After that revision only this paragraph changed.
 
 The layout figures are those of one `make pnr BLOCK=accel_seq` run (87 min of flow stages on
 the 8-core machine, a test run beside it for part of the time) on revision 4d6c62a, whose flow
